@@ -185,6 +185,40 @@ package ckb_pkg;
     logic [15:0] tick_div;        // cycles per prescaler tick
   } ckb_glb_cfg_t;
 
+
+  // REGISTER MAP (byte offsets on APB)
+  localparam logic [11:0] RegId = 12'h000;
+  localparam logic [11:0] RegState = 12'h004;
+  localparam logic [11:0] RegCmd = 12'h008;
+  localparam logic [11:0] RegRetryMax = 12'h00C;
+  localparam logic [11:0] RegFlushLimit = 12'h010;
+  localparam logic [11:0] RegTimeout = 12'h014;
+  localparam logic [11:0] RegTickDiv = 12'h018;
+  localparam logic [11:0] RegFaultStatus = 12'h020;
+  localparam logic [11:0] RegFaultPromote = 12'h024;
+  localparam logic [11:0] RegFaultIrqEn = 12'h028;
+  localparam logic [11:0] RegFaultFirst = 12'h02C;
+  localparam logic [11:0] RegInjCtrl = 12'h030;
+  localparam logic [11:0] RegDomFailedLo = 12'h040;
+  localparam logic [11:0] RegDomFailedHi = 12'h044;
+  localparam logic [11:0] RegShadowBase = 12'h100;  // plus port times RegPortStride
+  localparam logic [11:0] RegActiveBase = 12'h200;
+  localparam logic [11:0] RegPortStride = 12'h040;
+  localparam logic [11:0] RegPortDmode = 12'h000;
+  localparam logic [11:0] RegPortQos = 12'h004;
+  localparam logic [11:0] RegPortWinBase = 12'h010;  // plus window times RegWinStride
+  localparam logic [11:0] RegPortWinTarget = 12'h014;
+  localparam logic [11:0] RegPortWinCfg = 12'h018;
+  localparam logic [11:0] RegWinStride = 12'h00C;
+
+  localparam logic [15:0] IdMagic = 16'hCB10;
+  localparam logic [7:0] IdVersion = 8'h01;
+
+  localparam logic [3:0] RetryMaxReset = 4'd4;
+  localparam logic [15:0] FlushLimitReset = 16'd1024;
+  localparam logic [7:0] TimeoutReset = 8'd64;
+  localparam logic [15:0] TickDivReset = 16'd256;
+
   // FAULTS
   localparam int unsigned FaultCodeW = 5;
   localparam int unsigned NumFaultCodes = 32;
