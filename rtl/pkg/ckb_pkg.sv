@@ -94,7 +94,7 @@ package ckb_pkg;
     logic [LineBytes-1:0] mask; // bytes 7..14
     logic [AddrW-1:0] addr;     // bytes 2..6, bits 5:0 zero
     logic [TxnW-1:0] txn;       // byte 1
-    logic flag_rsvd;            // byte 0
+    logic ordered;              // byte 0, write-line of an ordered domain
     logic rel_class;
     logic pending;
     logic err;
