@@ -1,0 +1,16 @@
++incdir+rtl/common
+rtl/pkg/ckb_pkg.sv
+rtl/common/ckb_fifo.sv
+rtl/common/ckb_skid.sv
+rtl/common/ckb_rst_sync.sv
+rtl/common/ckb_rr_arb.sv
+rtl/common/ckb_ram_1r1w.sv
+rtl/fe/ckb_fe.sv
+rtl/wr/ckb_wr.sv
+rtl/rd/ckb_rd.sv
+rtl/fab/ckb_fab.sv
+rtl/safety/ckb_safety.sv
+rtl/regs/ckb_regs.sv
+rtl/ctrl/ckb_ctrl.sv
+rtl/top/ckb_iob_core.sv
+rtl/top/ckb_iob_x1.sv

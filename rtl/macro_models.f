@@ -1,0 +1,1 @@
+rtl/common/macro/fakeregfile_128x64.sv
