@@ -1,0 +1,13 @@
+# Commands of the simulator, synthesis, router and equivalence checker.
+# Every other file reaches them through these variables.
+
+SIM ?= poppy
+SYNTH ?= gatesyn
+PNR ?= laypnr
+EQUIV ?= eqcheck
+
+# $(call sim_unit,FILELIST,TOP,SEED,LOG): self-checking SystemVerilog testbench, exits non-zero on $error
+sim_unit = $(SIM) sim -f $(1) --top $(2) --seed $(3) +incdir+rtl/common > $(4) 2>&1
+
+# $(call elab_check,FILELIST,TOP,LOG): no latch, loop, undriven or multiply driven net
+elab_check = $(SYNTH) lint --top $(2) --rules chip --no-latches -f $(1) --ours rtl/common/macro/fakeregfile_128x64.sv > $(3) 2>&1
