@@ -1,0 +1,828 @@
+Caulker-IOB interface specification
+===================================
+
+Caulker-IOB carries writes and reads from non-coherent AXI4 DMA masters into a directory-based
+coherent fabric. Each write line acquires ownership at the home in parallel with the others and is
+made visible strictly in the order that its ordering domain requires. Reads use read-once requests
+and return through a reorder buffer. Every path carries odd byte parity, an ordering watchdog checks
+what leaves the bridge, and a controller can apply new configuration to a port or flush the whole
+bridge to a safe state while traffic runs.
+
+This document states what is seen at the ports and registers. A testbench written from it alone
+should be able to predict every response, or know that the order between two events is free.
+
+Clock, reset and variants
+-------------------------
+
+There is one clock, ``clk_i``, at 575 MHz, and one asynchronous active-low reset, ``rst_ni``. The
+reset is synchronized on deassertion inside the bridge, so the bridge leaves reset two rising edges
+after ``rst_ni`` rises. The APB port runs on the same clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variant
+     - Top
+     - AXI4 ports
+     - Data
+     - IDs per port
+     - Address
+   * - PCIe and Ethernet DMA
+     - ``ckb_iob_x1``
+     - 1
+     - 256 bit
+     - 64
+     - 40 bit
+   * - Sensor DMA
+     - ``ckb_iob_x4``
+     - 4
+     - 128 bit
+     - 16
+     - 40 bit
+
+Both variants share the fabric port, the engines and the safety logic. The four-port variant repeats
+the AXI port signals with prefixes ``s0_`` to ``s3_`` in place of ``s_``.
+
+While ``rst_ni`` is low, and until the internal reset is released, every ready, valid and credit
+output is low and no port accepts a transfer. A transfer presented in the first cycle after reset is
+accepted normally once the port raises its ready, and waits for fabric credits as usual.
+
+Ports of the one-port variant
+-----------------------------
+
+AXI4 slave port
+~~~~~~~~~~~~~~~
+
+The AXI4 signals follow the AXI4 protocol with the widths below. ``AWLOCK`` and ``ARLOCK`` are
+carried for parity only and exclusive access is not supported, so an exclusive write gets OKAY, never
+EXOKAY. ``AWCACHE``, ``AWPROT`` and ``AWQOS`` (and their AR twins) are accepted and ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``s_awvalid_i``, ``s_awready_o``
+     - in, out
+     - 1
+     - AW handshake
+   * - ``s_awid_i``
+     - in
+     - 6
+     - write ID
+   * - ``s_awaddr_i``
+     - in
+     - 40
+     - byte address
+   * - ``s_awlen_i``, ``s_awsize_i``, ``s_awburst_i``
+     - in
+     - 8, 3, 2
+     - burst shape (FIXED, INCR, WRAP)
+   * - ``s_awlock_i``, ``s_awcache_i``, ``s_awprot_i``, ``s_awqos_i``
+     - in
+     - 1, 4, 3, 4
+     - attributes
+   * - ``s_awaddr_par_i``
+     - in
+     - 5
+     - odd parity per address byte
+   * - ``s_awctl_par_i``
+     - in
+     - 5
+     - odd parity per control byte (below)
+   * - ``s_wvalid_i``, ``s_wready_o``
+     - in, out
+     - 1
+     - W handshake
+   * - ``s_wdata_i``, ``s_wstrb_i``, ``s_wlast_i``
+     - in
+     - 256, 32, 1
+     - write data
+   * - ``s_wdata_par_i``
+     - in
+     - 32
+     - odd parity per data byte
+   * - ``s_wstrb_par_i``
+     - in
+     - 4
+     - odd parity per byte of ``WSTRB``
+   * - ``s_wlast_par_i``
+     - in
+     - 1
+     - odd parity over ``{7'b0, WLAST}``
+   * - ``s_bvalid_o``, ``s_bready_i``
+     - out, in
+     - 1
+     - B handshake
+   * - ``s_bid_o``, ``s_bresp_o``
+     - out
+     - 6, 2
+     - write response
+   * - ``s_bpar_o``
+     - out
+     - 2
+     - [0] over the BID byte, [1] over ``{6'b0, BRESP}``
+   * - ``s_ar*``
+     - 
+     - 
+     - as AW, with ``s_araddr_par_i`` and ``s_arctl_par_i``
+   * - ``s_rvalid_o``, ``s_rready_i``
+     - out, in
+     - 1
+     - R handshake
+   * - ``s_rid_o``, ``s_rdata_o``, ``s_rresp_o``, ``s_rlast_o``
+     - out
+     - 6, 256, 2, 1
+     - read data
+   * - ``s_rdata_par_o``
+     - out
+     - 32
+     - odd parity per data byte, as received from the fabric
+   * - ``s_rctl_par_o``
+     - out
+     - 2
+     - [0] over the RID byte, [1] over ``{5'b0, RLAST, RRESP}``
+
+Every parity bit is odd: a byte and its parity bit together hold an odd number of ones. An ID is
+zero-extended to 8 bits before its parity is taken. The five control bytes of AW and AR are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Byte
+     - Contents
+     - A parity error here
+   * - 0
+     - ID, zero-extended
+     - fatal, burst gets no response
+   * - 1
+     - LEN
+     - fatal, burst gets no response
+   * - 2
+     - ``{2'b0, LOCK, SIZE, BURST}``
+     - fatal, burst gets no response
+   * - 3
+     - ``{CACHE, QOS}``
+     - burst not performed, SLVERR
+   * - 4
+     - ``{5'b0, PROT}``
+     - burst not performed, SLVERR
+
+A parity error in an address byte also means the burst is not performed and is answered SLVERR. A
+burst with a fatal control parity error gets no response at all, because a response on a corrupted
+ID or length would be taken by the wrong transaction. The master must then be reset. The W beats of
+such a write burst are still consumed up to ``WLAST``.
+
+APB4 slave port
+~~~~~~~~~~~~~~~
+
+``paddr_i`` (12 bits), ``psel_i``, ``penable_i``, ``pwrite_i``, ``pwdata_i`` (32), ``pstrb_i`` (4),
+``pprot_i`` (3), ``pready_o``, ``prdata_o`` (32) and ``pslverr_o``. The port never inserts wait
+states. An access to an unmapped offset, or a write to a read-only register, completes with
+``PSLVERR`` and changes nothing. The register map is given under Registers below.
+
+Fault outputs
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``fault_irq_o``
+     - 1
+     - high while any fault status bit enabled in ``FAULT_IRQ_EN`` is set
+   * - ``fault_fatal_o``
+     - 1
+     - high while any fatal fault status bit is set
+   * - ``fault_event_o``
+     - 1
+     - one-cycle pulse for each cycle in which a fault is reported
+   * - ``fault_code_o``
+     - 5
+     - code of the reported fault, valid with ``fault_event_o``
+
+Fabric port
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Dir
+     - Signals
+     - Credit
+   * - REQ
+     - out
+     - ``fab_req_valid_o``, ``fab_req_flit_o`` (256), ``fab_req_par_o`` (32)
+     - ``fab_req_crd_i[0]`` acquire class, ``[1]`` release class
+   * - DAT out
+     - out
+     - ``fab_dato_valid_o``, ``fab_dato_hdr_o`` (16), ``fab_dato_hpar_o`` (2),
+       ``fab_dato_data_o`` (256), ``fab_dato_dpar_o`` (32)
+     - ``fab_dato_crd_i``
+   * - SRSP
+     - out
+     - ``fab_srsp_valid_o``, ``fab_srsp_flit_o`` (256), ``fab_srsp_par_o`` (32)
+     - ``fab_srsp_crd_i``
+   * - SNP
+     - in
+     - ``fab_snp_valid_i``, ``fab_snp_flit_i``, ``fab_snp_par_i``
+     - ``fab_snp_crd_o``
+   * - RSP
+     - in
+     - ``fab_rsp_valid_i``, ``fab_rsp_flit_i``, ``fab_rsp_par_i``
+     - ``fab_rsp_crd_o``
+   * - DAT in
+     - in
+     - ``fab_dati_valid_i``, ``fab_dati_hdr_i``, ``fab_dati_hpar_i``, ``fab_dati_data_i``,
+       ``fab_dati_dpar_i``
+     - ``fab_dati_crd_o``
+   * - link
+     - out, in
+     - ``fab_link_req_o``, ``fab_link_ack_i``
+     - 
+
+Write path
+----------
+
+Windows and translation
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each port has four address windows. Window *w* hits when it is enabled and the top bits of the
+burst's start address, from bit ``size_log2`` up, equal those of its base. Base and target are given
+in 4 KiB units and ``size_log2`` runs from 12 to 40. A hit replaces those top bits with the target's,
+so translation needs no adder. The lowest-numbered window that hits is used. A burst is matched by its
+start address only, which is enough because an AXI burst never crosses a 4 KiB boundary. Out of reset
+window 0 maps the whole 40-bit space to itself and the other windows are disabled.
+
+A burst that hits no window is not performed. It is answered DECERR without fabric traffic, its W
+data is consumed, and the fault ``FC_WIN_MISS`` is logged.
+
+Bursts and lines
+~~~~~~~~~~~~~~~~
+
+The front end splits each write burst into 64-byte lines. INCR and WRAP bursts split at line
+boundaries. A WRAP burst whose wrap point falls inside a line yields two separate pieces of that
+line, written one after the other. Every beat of a FIXED burst merges into one line in beat order, so
+a later strobe wins. Narrow and unaligned beats merge under their strobes. A line is handed on only
+when all of its beats have arrived, so a parity error on any of its beats is known first.
+
+Each line becomes one of three entries for the write engine:
+
+- written, when its merged byte mask is nonzero. It is written at the home with exactly those bytes.
+- empty, when its mask is zero. It is resolved without fabric traffic, so a burst crossing a line
+  boundary with zero strobes on one side writes only the other line.
+- dropped, when it is not performed. It is resolved with SLVERR or DECERR.
+
+A burst that is not performed at all (address or attribute parity error, window miss, or the safe
+state) becomes a single dropped entry. After a W parity error the faulty line and every later line
+of the burst become one dropped entry, the remaining beats are consumed, and lines handed on earlier
+stay written.
+
+A port accepts a new AW only while fewer than 64 of its lines wait for W data, and only while the W
+beats still owed by accepted bursts, plus the new burst's length, stay at or below 512. It accepts a
+new AR only while the R beats still owed by accepted read bursts, plus the new one's, stay at or below
+512. These limits bound the time to drain a port.
+
+Byte parity is carried from the W pins to the DAT out pins and never regenerated. Inside the bridge
+each byte lane keeps one parity bit over its data byte and its mask bit (the pin's data parity XOR
+the strobe). The data parity sent on DAT out is that lane parity XOR the mask bit, so a mask bit
+flipped inside the bridge shows up as a data parity error at the home and at the bridge's own egress
+check. Address parity is carried from the AW pins to the REQ pins. Translation and line alignment
+adjust it by the parity of the bits they change.
+
+Ordering domains
+~~~~~~~~~~~~~~~~
+
+Each port has one domain mode, set through its shadow registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Domain of a written line
+     - What is ordered
+   * - per-ID (reset)
+     - the AXI ID (one-port), ``{port, ID[3:0]}`` (four-port)
+     - writes with one ID become visible in AW order
+   * - per-port strict
+     - 0 (one-port), ``{port, 4'b0}`` (four-port)
+     - every write of the port becomes visible in AW order
+   * - relaxed
+     - none
+     - nothing, lines commit as soon as they are owned
+
+Each domain has an 8-bit sequence number that advances by one per written line. A line in relaxed
+mode still carries its per-ID domain number and sequence number, with ``ordered`` clear. There are at
+most 64 domains. A change of a port's mode takes effect only after that port is quiet, so no chain
+spans two modes.
+
+B responses are returned in AW order per ID in every mode. B responses of different IDs may come in
+any order.
+
+Write engine behaviour seen at the fabric
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each written line takes one of 48 write trackers and issues get-ownership at once, in parallel with
+every other tracker. A tracker commits when it owns its line, is at the head of its domain's chain,
+and one release-class credit and two DAT out credits are free. Commit sends the write-line on REQ and
+its two data beats on DAT out. The write-line ends the bridge's ownership of the line, because the
+bridge never holds dirty data. The head token passes to the next line of the chain one cycle after a
+commit, so one chain commits a line every two cycles. At most 127 write-lines await their write-ack
+at once, and commit stalls at that limit.
+
+At most one tracker requests or holds ownership of a line. A new line of a per-ID or per-port strict
+domain that matches the domain's tail tracker, before that tracker is selected for commit, is merged
+into it under the new mask. Any other new line that matches a busy tracker waits until that tracker
+has committed before it issues get-ownership. In relaxed mode this wait stalls only that line.
+
+A B response is sent when the burst's last entry has been seen and every written line of it is
+acknowledged. Its response is:
+
+- DECERR for a window miss.
+- SLVERR if any entry was dropped, any line ended without being written, or any grant or write-ack
+  carried the error status.
+- OKAY otherwise.
+
+A burst whose line was merged into an older burst's tracker completes that older burst when the
+merged line is resolved, with that line's status. The older burst never waits for the rest of the
+newer one.
+
+Failed ordered domains
+~~~~~~~~~~~~~~~~~~~~~~
+
+A per-ID or per-port strict domain is marked failed when one of its entries is dropped, or one of its
+lines ends without being written (buffer parity error, grant with error status, flush). The decision
+is made in the commit stage, so no later line of the domain slips out first. A failed domain stays
+failed until software writes 1 to its bit of ``DOM_FAILED``. It is not cleared by the failed burst's
+B handshake, because the master may already have issued later writes that it cannot withdraw. While a
+domain is failed, each of its lines ends without being written (with a release if it was owned) and
+its burst is answered SLVERR. Lines committed before the failure stay. A write-ack with error status
+cannot hold back lines that have already left the bridge.
+
+Read path
+---------
+
+The front end splits each read burst into line pieces in the same way as writes. Each piece takes a
+read tracker and two reorder-buffer rows and issues read-once. Data beats may arrive in any order.
+R beats are returned per ID in AR order. Bursts of different IDs may interleave only at piece
+boundaries, and the beats of one piece go out back to back. Narrow and unaligned beats take their
+lanes from the line as AXI places them. Read data keeps the parity it arrived with.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - RRESP
+     - Data
+   * - normal
+     - OKAY
+     - from the home
+   * - DAT in data parity error, DAT in error status, or reorder-buffer parity error
+     - SLVERR
+     - as received or stored, with its parity
+   * - window miss
+     - DECERR
+     - zero, correct parity
+   * - address or attribute parity error, or safe state
+     - SLVERR
+     - zero, correct parity
+
+A read that is not performed is answered with every beat of the burst, in order with the other
+bursts of its ID.
+
+Fabric messages
+---------------
+
+Flit format
+~~~~~~~~~~~
+
+REQ, SNP, SRSP and RSP flits share one 256-bit layout (``ckb_flit_t``). Every field is byte aligned,
+and reserved bits are zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0, bits 3:0
+     - opcode
+   * - 0, bit 4
+     - ``err`` (error status)
+   * - 0, bit 5
+     - ``pending`` (snoop-response state)
+   * - 0, bit 6
+     - ``rel_class`` (release class on REQ)
+   * - 0, bit 7
+     - ``ordered`` (write-line of an ordered domain)
+   * - 1
+     - ``txn``
+   * - 2 to 6
+     - line address, bits 5:0 zero
+   * - 7 to 14
+     - byte mask, bit *i* for line byte *i*
+   * - 15, bits 5:0
+     - ordering domain
+   * - 16
+     - sequence number
+   * - 17 to 31
+     - reserved
+
+DAT flits carry 256 data bits with 32 parity bits and a 16-bit header (``ckb_dat_hdr_t``) with two
+parity bits: byte 0 is ``txn`` and byte 1 is ``{6'b0, err, beat}``. Beat 0 holds line bytes 0 to 31
+and beat 1 holds bytes 32 to 63.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Message
+     - Channel
+     - Opcode
+     - ``txn``
+     - Other fields
+   * - read-once
+     - REQ, acquire
+     - 1
+     - read tracker
+     - address
+   * - get-ownership
+     - REQ, acquire
+     - 2
+     - write tracker
+     - address
+   * - write-line
+     - REQ, release
+     - 3
+     - write burst slot
+     - address, mask, domain, sequence, ordered
+   * - release
+     - REQ, release
+     - 4
+     - write tracker
+     - address
+   * - snoop-invalidate
+     - SNP
+     - 5
+     - home's snoop tag
+     - address
+   * - snoop-response
+     - SRSP
+     - 6
+     - snoop tag, echoed
+     - address, ``pending`` (1 PENDING, 0 RETURNED)
+   * - grant
+     - RSP
+     - 7
+     - write tracker
+     - ``err``
+   * - write-ack
+     - RSP
+     - 8
+     - write burst slot
+     - domain and sequence echoed, ``err``
+   * - write data
+     - DAT out
+     - 
+     - write burst slot
+     - two beats, in write-line order
+   * - read data
+     - DAT in
+     - 
+     - read tracker
+     - two beats in any order, ``err``
+
+The home pairs write data with write-lines by order, as AXI pairs W with AW.
+
+Parity on the fabric is odd per byte. In a REQ flit the address bytes carry the parity from the AXI
+pins. Every other header byte gets parity generated at egress, and DAT out data parity is derived
+from the lane parity as described above. The bridge checks every outbound flit against its parity
+after the output register, and every inbound header before use.
+
+Credits
+~~~~~~~
+
+A sender may send a flit only while it holds a credit for it. Each pulse of a credit return grants
+exactly one credit. The receiver grants its credits after link bring-up and again each time it frees
+a buffer entry. A credit is a promise that the flit will be consumed without waiting on anything.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pool
+     - Direction
+     - Granted by
+     - Counts up to
+   * - REQ acquire class
+     - out
+     - fabric
+     - 64
+   * - REQ release class
+     - out
+     - fabric
+     - 64
+   * - DAT out
+     - out
+     - fabric
+     - 64
+   * - SRSP
+     - out
+     - fabric
+     - 64
+   * - SNP, RSP, DAT in
+     - in
+     - bridge
+     - its buffer sizes
+
+A credit pulse that would take an outbound pool past 64, or an inbound flit sent without a credit, is
+a protocol fault. Release-class messages go first on REQ, with a bound on how long acquire traffic can
+wait behind them. SRSP has its own pool, so snoop responses never wait behind requests.
+
+Link bring-up
+~~~~~~~~~~~~~
+
+The link comes up with a four-phase handshake. After reset the bridge waits until
+``fab_link_ack_i`` is low and then raises ``fab_link_req_o``. The fabric raises the acknowledge once
+it has discarded everything in flight to and from the bridge, zeroed its credits toward the bridge
+and applied H8. Each side then grants its inbound credits and traffic starts. A request that falls
+(bridge reset, or the bridge cycling its link after a lost message) or an acknowledge that falls
+(fabric reset) takes the link down. Both sides then discard what is in flight from the other, zero
+their outbound credits and come up again through the same handshake.
+
+Conditions of use at the home
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The bridge relies on the home keeping these rules. They follow the full-map write-invalidate
+directory of the CC-NUMA multiprocessor reference (its sections on the directory protocol and on
+deadlock avoidance), scaled to 64-byte lines.
+
+- H1. Transactions to one line are serialized at the home, and requesters are served in rotation.
+- H2. Get-ownership snoops every sharer and the owner except the requester, then grants and records
+  the requester as owner.
+- H3. On RETURNED the owner is cleared. On PENDING the home waits until the bridge is no longer the
+  owner, which may already be the case.
+- H4. Release-class messages and snoop-responses are consumed unconditionally and never wait behind
+  acquire-class messages. A write-line merges its masked bytes and is then acknowledged. A release
+  clears the owner and has no response. A release-class message from an agent that is not the line's
+  owner is stale. It is discarded and counted, and a stale write-line is acknowledged with error
+  status.
+- H5. A get-ownership from the recorded owner waits for that owner's release-class message first. A
+  read-once never snoops its requester.
+- H6. Snoops travel at higher priority than responses and may overtake a grant for the same line.
+- H7. Requests from one agent are applied in the order sent within each class, and a write-line from
+  the owner is applied on arrival, so write-lines become visible in the order the bridge sends them.
+- H8. When the bridge's link goes down, the home discards half-received write-lines and unpaired data
+  beats, treats every snoop outstanding at the bridge as RETURNED, and clears the bridge as owner
+  everywhere.
+- H9. Write-acks to the bridge are returned in the order its write-lines were applied.
+
+H7 and H9 assume that the bridge's requests meet one ordering point, as with a single home. A fabric
+that interleaves addresses over several homes must keep that order across them.
+
+Snoops
+~~~~~~
+
+A snoop is answered on SRSP within 6 cycles of its SNP flit whenever an SRSP credit is free. The
+answer never waits for a commit or a request credit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bridge state for the line
+     - Response
+     - Action
+   * - no tracker, or a tracker that does not own the line
+     - PENDING
+     - an outstanding get-ownership notes that it was snooped
+   * - owned by the head of its chain, not being merged into
+     - PENDING
+     - the line commits with top priority as soon as credits allow
+   * - owned, waiting behind an older write or being merged into
+     - RETURNED
+     - the tracker gives the line up, counts a retry and requests it again
+
+A tracker that answered PENDING always ends its ownership with a release-class message. A grant that
+arrives after its get-ownership was snooped is ended at once: the line commits if its tracker is the
+head, and is released with a retry counted otherwise. After ``RETRY_MAX`` give-ups (register, reset
+4) a tracker issues its final get-ownership only when it is the head of its chain. A head tracker is
+never given up, so every write completes after at most ``RETRY_MAX + 1`` grants.
+
+Errors and safety
+-----------------
+
+Every check registers its result, so a fault reaches the fault outputs within 8 cycles of the flit
+that carries it. The requirement is 16. A fault that lies in a RAM row is reported when the row is
+read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Fault
+     - Default action
+   * - 1
+     - ``FC_AW_ADDR_PAR``
+     - AW parity in an address or attribute byte
+     - burst not performed, SLVERR, logged
+   * - 2
+     - ``FC_AW_CTL_PAR``
+     - AW parity in ID, LEN, SIZE or BURST
+     - fatal, no response
+   * - 3
+     - ``FC_AR_ADDR_PAR``
+     - AR parity in an address or attribute byte
+     - burst not performed, SLVERR, logged
+   * - 4
+     - ``FC_AR_CTL_PAR``
+     - AR parity in ID, LEN, SIZE or BURST
+     - fatal, no response
+   * - 5
+     - ``FC_W_PAR``
+     - W data, strobe or last parity
+     - rest of the burst dropped, SLVERR, logged
+   * - 6
+     - ``FC_WBUF_PAR``
+     - write buffer read parity
+     - release instead of write-line, SLVERR, logged
+   * - 7
+     - ``FC_ROB_PAR``
+     - reorder buffer read parity
+     - RRESP SLVERR with the data as stored, logged
+   * - 8
+     - ``FC_DATI_PAR``
+     - DAT in data parity
+     - RRESP SLVERR for that piece, logged
+   * - 9 to 11
+     - ``FC_SNP_HDR_PAR``, ``FC_RSP_HDR_PAR``, ``FC_DATI_HDR_PAR``
+     - inbound header parity
+     - flit dropped, fatal, forced end
+   * - 12, 13, 15
+     - ``FC_REQ_EGR_PAR``, ``FC_DATO_HDR_PAR``, ``FC_SRSP_EGR_PAR``
+     - outbound header parity
+     - fatal, forced end
+   * - 14
+     - ``FC_DATO_DATA_PAR``
+     - outbound data parity
+     - logged
+   * - 16, 17
+     - ``FC_B_EGR_PAR``, ``FC_R_HDR_PAR``
+     - B or R header parity at the pins
+     - fatal
+   * - 18
+     - ``FC_R_DATA_PAR``
+     - R data parity at the pins
+     - logged
+   * - 19 to 21
+     - ``FC_TO_GRANT``, ``FC_TO_WACK``, ``FC_TO_RDATA``
+     - transaction timeout
+     - fatal
+   * - 22
+     - ``FC_WDOG``
+     - ordering watchdog violation
+     - fatal
+   * - 23
+     - ``FC_PROTO``
+     - response to an idle tracker or unknown slot, credit overflow, flit without a credit
+     - fatal
+   * - 24
+     - ``FC_LINK_LOST``
+     - fabric link lost with traffic outstanding
+     - fatal, forced end
+   * - 25
+     - ``FC_WIN_MISS``
+     - window miss
+     - DECERR, logged
+   * - 26, 27
+     - ``FC_GRANT_ERR``, ``FC_WACK_ERR``
+     - grant or write-ack with error status
+     - SLVERR, logged
+
+``FAULT_PROMOTE`` makes any logged class fatal. Each fault sets its sticky status bit. The first fault
+after the status was last all clear is recorded with its code and index (tracker, slot or port). In a
+cycle with several faults every status bit is set and the fault of the lowest-numbered source is
+reported on ``fault_code_o``.
+
+Timeouts count in ticks of a free-running prescaler of ``TICK_DIV`` cycles. A grant, write-ack or
+read data still missing after ``TIMEOUT`` ticks is a fatal timeout. The detection time therefore
+varies by up to one tick.
+
+The ordering watchdog watches only the fabric and B boundaries. Per domain it checks that ordered
+write-lines leave with consecutive sequence numbers, that write-acks return in write-line order and
+never ahead of their write-line, and that no B response leaves while a write-line of its burst is
+unacknowledged. The first ordered write-line of a domain after reset sets its starting point.
+
+Error injection arms a one-shot single-bit flip through ``INJ_CTRL``. The flip acts on the next
+transfer at the chosen point and changes the real traffic.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Where the bit flips
+   * - 0 to 2 (AW, W, AR)
+     - the ingress transfer or its parity, before the check
+   * - 3 to 5 (SNP, RSP, DAT in)
+     - the inbound flit or its parity, before the check
+   * - 6 to 8 (REQ, DAT out, SRSP)
+     - the outbound flit after parity generation, before the egress check
+   * - 9, 10 (B, R)
+     - the outgoing AXI header after parity generation
+   * - 11, 12 (write buffer, reorder buffer)
+     - the next row read from the RAM
+   * - 13
+     - a forced grant timeout
+   * - 14
+     - a forced watchdog sequence error
+
+Reconfiguration
+---------------
+
+Windows, domain modes and QoS have a shadow copy that software writes freely. Writing 1 to
+``CMD.apply`` starts a transfer for every port whose shadow was written since the last transfer. The
+controller stops AW and AR acceptance on those ports only. W data of accepted bursts still flows. It
+waits until every burst of those ports has been answered and no line or read piece of theirs is left
+in the engines, copies shadow to active, and reopens them. Other ports keep running. A window change
+with 48 writes in flight completes within 2,000 cycles. A shadow write made during a transfer is not
+lost: it marks the port for the next transfer.
+
+An apply requested during a flush or in the safe state is rejected (``APPLY_REJECTED``) and changes
+nothing. A flush that starts during a transfer aborts it (``APPLY_ABORTED``) and no port's active
+configuration changes.
+
+Flush and safe state
+--------------------
+
+A fatal fault or ``CMD.flush`` starts a flush:
+
+1. Every port stops accepting AW and AR. W data of accepted bursts is still taken.
+2. Trackers that have not committed end without writing. Owned lines are released, outstanding
+   get-ownerships are released once granted, and lines not yet requested are dropped. Committed lines
+   wait for their write-ack and read trackers wait for their data. Releases and write-lines waiting
+   for credits are never ended by force.
+3. Snoops are answered throughout.
+4. After ``FLUSH_LIMIT`` cycles (reset 1,024) a write-ack or read data still outstanding is ended by
+   force and its late arrival is dropped. A tracker whose get-ownership is still outstanding is parked
+   with its line address, and a late grant to it is answered with a release.
+5. Every affected burst is answered SLVERR unless all its lines were written and acknowledged.
+
+The flush is complete when no tracker but a parked one is busy, no ownership is held and nothing is
+outstanding on the fabric. It completes within 4,000 cycles. The bridge is then in the safe state.
+Ports accept requests again and answer each with SLVERR (every R beat, and one B per write burst after
+its W data) without fabric traffic, and snoops are still answered. Remaining W beats of earlier bursts
+are consumed and those bursts are answered at the pace the master sets.
+
+Software clears the faults and writes ``CMD.resume`` to leave the safe state. Resume is refused while
+a fatal fault status bit is set, and after a forced end of any kind. A forced end is a forced flush
+end, a dropped inbound header, a faulty outbound header or a lost link, each of which may have lost a
+message that the home waits for. After a flush that saw a forced end the bridge drops its link request
+and brings the link up again, so the home clears the bridge's ownership and outstanding snoops under
+H8. Only a reset then leaves the safe state.
+
+If the fabric's acknowledge falls while trackers are busy, every tracker ends at once without sending
+releases or write-lines, because the home clears the bridge's ownership under H8 and no credit would
+come back. Their bursts and read pieces are answered SLVERR. This is a fatal link fault with a forced
+end.
+
+Reset of one side
+~~~~~~~~~~~~~~~~~
+
+A reset of the bridge alone drops ``fab_link_req_o``, so the home applies H8. Nothing the bridge owned
+had been acknowledged, so no acknowledged write is lost. AXI masters must be reset with the bridge,
+because bursts accepted before the reset are never answered. A reset of the fabric alone drops
+``fab_link_ack_i``, which the bridge handles as a lost link.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - two writes of one ordered domain to any addresses
+     - visible at the home in AW order
+   * - two writes of different domains, or in relaxed mode, to one line
+     - order at the home is free; each write's bytes are applied whole
+   * - two writes of one domain to one line, back to back
+     - merged into one write-line while the first is not yet selected for commit, else written in
+       order
+   * - a write and a read to one address, in flight together
+     - order free, as in AXI; a read issued after the write's B sees the write
+   * - a DMA write and a CPU write to one line
+     - serialized at the home (H1); the later one's bytes win
+   * - a snoop and a commit of one line in the same cycle
+     - as the snoop table, with the snoop decided on the state after that cycle's grant
+   * - B responses of one ID
+     - AW order
+   * - R bursts of different IDs
+     - interleaved at piece boundaries only
+   * - ``CMD.apply`` and a flush in the same cycle
+     - the flush wins and the apply is rejected
+   * - several faults in one cycle
+     - every status bit is set; the lowest-numbered source is reported first
+
+.. include:: registers.rst
