@@ -7,6 +7,8 @@ rtl/common/ckb_rr_arb.sv
 rtl/common/ckb_ram_1r1w.sv
 rtl/fe/ckb_fe.sv
 rtl/wr/ckb_wr.sv
+rtl/rd/ckb_rd_trk.sv
+rtl/rd/ckb_rd_gen.sv
 rtl/rd/ckb_rd.sv
 rtl/fab/ckb_fab.sv
 rtl/safety/ckb_safety.sv

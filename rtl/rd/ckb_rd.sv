@@ -3,49 +3,604 @@ module ckb_rd
   import ckb_pkg::*;
 #(
     parameter int unsigned NumPorts = 1,
-    parameter int unsigned NumTrk = NumRdTrk
+    parameter int unsigned NumTrk   = NumRdTrk
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
     // PIECES FROM THE FRONT ENDS
-    input  logic                        rline_valid_i,
-    output logic                        rline_ready_o,
-    input  ckb_rline_t                  rline_i,
+    input  logic       rline_valid_i,
+    output logic       rline_ready_o,
+    input  ckb_rline_t rline_i,
 
     // R PER PORT
-    output logic       [NumPorts-1:0]   r_valid_o,
-    input  logic       [NumPorts-1:0]   r_ready_i,
-    output logic       [  AxiIdW-1:0]   r_id_o     [NumPorts],
-    output logic       [    HalfW-1:0]  r_data_o   [NumPorts],
-    output logic       [HalfBytes-1:0]  r_par_o    [NumPorts],
-    output ckb_resp_e                   r_resp_o   [NumPorts],
-    output logic       [NumPorts-1:0]   r_last_o,
-    output logic       [NumPorts-1:0]   r_upper_o,
+    output logic      [ NumPorts-1:0] r_valid_o,
+    input  logic      [ NumPorts-1:0] r_ready_i,
+    output logic      [   AxiIdW-1:0] r_id_o   [NumPorts],
+    output logic      [    HalfW-1:0] r_data_o [NumPorts],
+    output logic      [HalfBytes-1:0] r_par_o  [NumPorts],
+    output ckb_resp_e                 r_resp_o [NumPorts],
+    output logic      [ NumPorts-1:0] r_last_o,
+    output logic      [ NumPorts-1:0] r_upper_o,
 
     // FABRIC
-    output logic                        acq_valid_o,  // read-once
-    input  logic                        acq_ready_i,
-    output ckb_flit_t                   acq_flit_o,
-    output logic       [AddrBytes-1:0]  acq_apar_o,
-    input  logic                        dati_valid_i, // always taken
-    input  ckb_dat_hdr_t                dati_hdr_i,
-    input  logic       [    HalfW-1:0]  dati_data_i,
-    input  logic       [HalfBytes-1:0]  dati_par_i,
-    input  logic                        dati_perr_i,  // data parity error seen at ingress
+    output logic                         acq_valid_o,   // read-once
+    input  logic                         acq_ready_i,
+    output ckb_flit_t                    acq_flit_o,
+    output logic         [AddrBytes-1:0] acq_apar_o,
+    input  logic                         dati_valid_i,  // always taken
+    input  ckb_dat_hdr_t                 dati_hdr_i,
+    input  logic         [    HalfW-1:0] dati_data_i,
+    input  logic         [HalfBytes-1:0] dati_par_i,
+    input  logic                         dati_perr_i,   // data parity error seen at ingress
 
     // CONTROL
-    input  logic                        flush_i,
-    input  logic                        flush_force_i,
-    output logic                        flush_done_o,
-    output logic       [NumPorts-1:0]   port_idle_o,
+    input  logic                flush_i,
+    input  logic                flush_force_i,
+    output logic                flush_done_o,
+    output logic [NumPorts-1:0] port_idle_o,
 
     // SAFETY
-    input  logic                        tick_i,
-    input  logic       [         7:0]   timeout_limit_i,
-    output ckb_fault_t [         1:0]   fault_o,
-    input  ckb_inj_t                    inj_i,
-    output logic                        inj_fire_o
+    input  logic             tick_i,
+    input  logic       [7:0] timeout_limit_i,
+    output ckb_fault_t [1:0] fault_o,
+    input  ckb_inj_t         inj_i,
+    output logic             inj_fire_o
 );
+
+  `include "ckb_assert.svh"
+
+  localparam int unsigned IssueDepth = 4;
+  localparam int unsigned OutDepth = 5;
+  localparam int unsigned CreditW = $clog2(OutDepth + 1);
+  localparam int unsigned PortIdxW = (NumPorts > 1) ? $clog2(NumPorts) : 1;
+  localparam int unsigned RowParLsb = HalfW;
+  localparam int unsigned RowBitW = 9;
+
+  typedef struct packed {
+    logic [TrkW-1:0]    trk;
+    logic [AxiIdW-1:0]  id;
+    ckb_resp_e          resp;
+    logic               zero;
+    logic               last;
+    logic               upper;
+    logic [RdSlotW-1:0] slot;
+  } beat_info_t;
+
+  typedef struct packed {
+    logic [HalfW-1:0]     data;
+    logic [HalfBytes-1:0] par;
+    logic [AxiIdW-1:0]    id;
+    ckb_resp_e            resp;
+    logic                 last;
+    logic                 upper;
+    logic [RdSlotW-1:0]   slot;
+  } out_beat_t;
+
+  typedef struct packed {
+    logic [TrkW-1:0]      trk;
+    logic [LineAddrW-1:0] laddr;
+    logic [AddrBytes-1:0] apar;
+  } issue_t;
+
+  // CONTROL INPUTS
+  logic flush_q;
+  logic force_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_q <= 1'b0;
+      force_q <= 1'b0;
+    end else begin
+      flush_q <= flush_i;
+      force_q <= flush_force_i;
+    end
+  end
+
+  // PIECE INGRESS
+  logic       piece_valid;
+  logic       piece_take;
+  ckb_rline_t piece;
+
+  ckb_skid #(
+      .Width($bits(ckb_rline_t))
+  ) u_in (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (rline_valid_i),
+      .in_ready_o (rline_ready_o),
+      .in_data_i  (rline_i),
+      .out_valid_o(piece_valid),
+      .out_ready_i(piece_take),
+      .out_data_o (piece)
+  );
+
+  // The one-port build ignores the port field
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [PortIdxW-1:0] piece_port_idx(input logic [PortW-1:0] port);
+    return (NumPorts == 1) ? '0 : PortIdxW'(port);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // READ BURST SLOTS
+  logic [NumRdSlot-1:0] slot_busy_q, slot_busy_d;
+  logic [   PortW-1:0] slot_port_q     [NumRdSlot];
+  logic [ RdSlotW-1:0] port_slot_q     [ NumPorts];
+  logic                slot_free_any;
+  logic [ RdSlotW-1:0] slot_free_idx;
+  logic [ RdSlotW-1:0] piece_slot;
+  logic [NumPorts-1:0] slot_release;
+  logic [ RdSlotW-1:0] slot_release_idx[ NumPorts];
+  logic [NumPorts-1:0] port_idle_q, port_idle_d;
+
+  always_comb begin
+    slot_free_any = 1'b0;
+    slot_free_idx = '0;
+    for (int s = NumRdSlot - 1; s >= 0; s--) begin
+      if (!slot_busy_q[s]) begin
+        slot_free_any = 1'b1;
+        slot_free_idx = RdSlotW'(s);
+      end
+    end
+  end
+
+  assign piece_slot = piece.first ? slot_free_idx : port_slot_q[piece_port_idx(piece.port)];
+
+  always_comb begin
+    slot_busy_d = slot_busy_q;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      if (slot_release[p]) begin
+        slot_busy_d[slot_release_idx[p]] = 1'b0;
+      end
+    end
+    if (piece_take && piece.first) begin
+      slot_busy_d[slot_free_idx] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    port_idle_d = '1;
+    for (int unsigned s = 0; s < NumRdSlot; s++) begin
+      if (slot_busy_q[s]) begin
+        port_idle_d[piece_port_idx(slot_port_q[s])] = 1'b0;
+      end
+    end
+    if (piece_valid) begin
+      port_idle_d[piece_port_idx(piece.port)] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_busy_q <= '0;
+      port_idle_q <= '1;
+      for (int unsigned s = 0; s < NumRdSlot; s++) begin
+        slot_port_q[s] <= '0;
+      end
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        port_slot_q[p] <= '0;
+      end
+    end else begin
+      slot_busy_q <= slot_busy_d;
+      port_idle_q <= port_idle_d;
+      if (piece_take && piece.first) begin
+        slot_port_q[slot_free_idx] <= piece.port;
+        port_slot_q[piece_port_idx(piece.port)] <= slot_free_idx;
+      end
+    end
+  end
+
+  assign port_idle_o = port_idle_q;
+
+  // TRACKER ALLOCATION
+  logic [NumTrk-1:0] free_any;
+  logic [NumTrk-1:0] free_read;
+  logic [NumTrk-1:0] free_mask;
+  logic              trk_free;
+  logic [  TrkW-1:0] trk_idx;
+  logic              issue_push_ready;
+
+  assign free_mask = piece.err ? free_any : free_read;
+
+  always_comb begin
+    trk_free = 1'b0;
+    trk_idx  = '0;
+    for (int t = NumTrk - 1; t >= 0; t--) begin
+      if (free_mask[t]) begin
+        trk_free = 1'b1;
+        trk_idx  = TrkW'(t);
+      end
+    end
+  end
+
+  assign piece_take = piece_valid && trk_free && (!piece.first || slot_free_any) &&
+      (piece.err || issue_push_ready);
+
+  // READ-ONCE ISSUE
+  issue_t issue_in;
+  issue_t issue_out;
+  logic   issue_valid;
+  logic   issue_push;
+  logic   issue_sent;
+
+  assign issue_in.trk = trk_idx;
+  assign issue_in.laddr = piece.laddr;
+  assign issue_in.apar = piece.apar;
+  assign issue_push = piece_take && !piece.err && !force_q;
+
+  // A forced end empties the queue, so read-onces not yet sent never reach the fabric.
+  // Occupancy output unused
+  // verilator lint_off PINCONNECTEMPTY
+  ckb_fifo #(
+      .Width($bits(issue_t)),
+      .Depth(IssueDepth)
+  ) u_issue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (force_q),
+      .push_valid_i(issue_push),
+      .push_ready_o(issue_push_ready),
+      .push_data_i (issue_in),
+      .pop_valid_o (issue_valid),
+      .pop_ready_i (issue_sent),
+      .pop_data_o  (issue_out),
+      .count_o     ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  assign acq_valid_o = issue_valid && !force_q;
+  assign issue_sent  = acq_valid_o && acq_ready_i;
+  assign acq_apar_o  = issue_out.apar;
+
+  always_comb begin
+    acq_flit_o = '0;
+    acq_flit_o.op = OP_RD_ONCE;
+    acq_flit_o.txn = TxnW'(issue_out.trk);
+    acq_flit_o.addr = {issue_out.laddr, {LineOffW{1'b0}}};
+  end
+
+  // DATA IN
+  logic                         dat_valid_q;
+  ckb_dat_hdr_t                 dat_hdr_q;
+  logic         [    HalfW-1:0] dat_data_q;
+  logic         [HalfBytes-1:0] dat_par_q;
+  logic                         dat_perr_q;
+  logic                         dat_write;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dat_valid_q <= 1'b0;
+    end else begin
+      dat_valid_q <= dati_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dati_valid_i) begin
+      dat_hdr_q  <= dati_hdr_i;
+      dat_data_q <= dati_data_i;
+      dat_par_q  <= dati_par_i;
+      dat_perr_q <= dati_perr_i;
+    end
+  end
+
+  // TRACKERS
+  logic       [  NumTrk-1:0] cand     [NumPorts];
+  logic       [NumPorts-1:0] sel;
+  logic       [    TrkW-1:0] sel_trk  [NumPorts];
+  logic       [NumPorts-1:0] done;
+  logic       [    TrkW-1:0] done_trk [NumPorts];
+  ckb_rline_t                trk_piece[  NumTrk];
+  logic       [ RdSlotW-1:0] trk_slot [  NumTrk];
+  logic       [  NumTrk-1:0] trk_zero;
+  ckb_resp_e                 trk_resp [  NumTrk];
+  logic                      waiting;
+
+  ckb_rd_trk #(
+      .NumPorts(NumPorts),
+      .NumTrk  (NumTrk)
+  ) u_trk (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .alloc_i        (piece_take),
+      .alloc_trk_i    (trk_idx),
+      .alloc_piece_i  (piece),
+      .alloc_slot_i   (piece_slot),
+      .free_any_o     (free_any),
+      .free_read_o    (free_read),
+      .issued_i       (issue_sent),
+      .issued_trk_i   (issue_out.trk),
+      .dat_valid_i    (dat_valid_q),
+      .dat_hdr_i      (dat_hdr_q),
+      .dat_perr_i     (dat_perr_q),
+      .dat_write_o    (dat_write),
+      .cand_o         (cand),
+      .sel_i          (sel),
+      .sel_trk_i      (sel_trk),
+      .done_i         (done),
+      .done_trk_i     (done_trk),
+      .piece_o        (trk_piece),
+      .slot_o         (trk_slot),
+      .zero_o         (trk_zero),
+      .resp_o         (trk_resp),
+      .force_i        (force_q),
+      .waiting_o      (waiting),
+      .tick_i         (tick_i),
+      .timeout_limit_i(timeout_limit_i),
+      .fault_o        (fault_o[1])
+  );
+
+  // BEAT GENERATORS
+  logic      [NumPorts-1:0] beat_valid;
+  logic      [NumPorts-1:0] beat_issue;
+  logic      [    TrkW-1:0] beat_trk   [NumPorts];
+  logic      [BufAddrW-1:0] beat_row   [NumPorts];
+  logic      [NumPorts-1:0] beat_upper;
+  logic      [NumPorts-1:0] beat_last;
+  logic      [  AxiIdW-1:0] beat_id    [NumPorts];
+  ckb_resp_e                beat_resp  [NumPorts];
+  logic      [NumPorts-1:0] beat_zero;
+  logic      [ RdSlotW-1:0] beat_slot  [NumPorts];
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_gen
+    ckb_rd_gen #(
+        .NumTrk(NumTrk)
+    ) u_gen (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .cand_i      (cand[p]),
+        .sel_o       (sel[p]),
+        .sel_trk_o   (sel_trk[p]),
+        .piece_i     (trk_piece),
+        .slot_i      (trk_slot),
+        .zero_i      (trk_zero),
+        .resp_i      (trk_resp),
+        .beat_valid_o(beat_valid[p]),
+        .beat_issue_i(beat_issue[p]),
+        .beat_trk_o  (beat_trk[p]),
+        .beat_row_o  (beat_row[p]),
+        .beat_upper_o(beat_upper[p]),
+        .beat_last_o (beat_last[p]),
+        .beat_id_o   (beat_id[p]),
+        .beat_resp_o (beat_resp[p]),
+        .beat_zero_o (beat_zero[p]),
+        .beat_slot_o (beat_slot[p]),
+        .done_o      (done[p]),
+        .done_trk_o  (done_trk[p])
+    );
+  end
+
+  // READ PORT ARBITRATION
+  // Each port holds credits for its output queue, counting beats still in the read pipeline.
+  logic       [ CreditW-1:0] credit_q   [NumPorts];
+  logic       [NumPorts-1:0] issue_req;
+  logic       [NumPorts-1:0] issue_gnt;
+  logic       [PortIdxW-1:0] issue_port;
+  logic                      issue_any;
+  logic       [NumPorts-1:0] out_pop;
+  beat_info_t                issue_info;
+  logic       [BufAddrW-1:0] issue_row;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_req
+    assign issue_req[p] = beat_valid[p] && (credit_q[p] != '0);
+  end
+
+  if (NumPorts > 1) begin : g_port_arb
+    ckb_rr_arb #(
+        .N(NumPorts)
+    ) u_port_arb (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .req_i      (issue_req),
+        .advance_i  (issue_any),
+        .gnt_o      (issue_gnt),
+        .gnt_idx_o  (issue_port),
+        .gnt_valid_o(issue_any)
+    );
+  end else begin : g_one_port
+    assign issue_gnt  = issue_req;
+    assign issue_port = '0;
+    assign issue_any  = issue_req[0];
+  end
+
+  assign beat_issue = issue_gnt;
+
+  always_comb begin
+    issue_info.trk = beat_trk[issue_port];
+    issue_info.id = beat_id[issue_port];
+    issue_info.resp = beat_resp[issue_port];
+    issue_info.zero = beat_zero[issue_port];
+    issue_info.last = beat_last[issue_port];
+    issue_info.upper = beat_upper[issue_port];
+    issue_info.slot = beat_slot[issue_port];
+    issue_row = beat_row[issue_port];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        credit_q[p] <= CreditW'(OutDepth);
+      end
+    end else begin
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        if (issue_gnt[p] && !out_pop[p]) begin
+          credit_q[p] <= credit_q[p] - 1'b1;
+        end else if (out_pop[p] && !issue_gnt[p]) begin
+          credit_q[p] <= credit_q[p] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ERROR INJECTION
+  logic inj_used_q;
+  logic inj_take;
+  logic inj_fire_q;
+
+  assign inj_take = inj_i.armed && (inj_i.point == INJ_ROB) && !inj_used_q && issue_any &&
+      !issue_info.zero;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inj_used_q <= 1'b0;
+      inj_fire_q <= 1'b0;
+    end else begin
+      inj_used_q <= inj_i.armed && (inj_used_q || inj_take);
+      inj_fire_q <= inj_take;
+    end
+  end
+
+  assign inj_fire_o = inj_fire_q;
+
+  // REORDER BUFFER
+  logic [BufRowW-1:0] rob_wr_data;
+  logic [BufRowW-1:0] rob_rd_data;
+
+  assign rob_wr_data = {{(BufRowW - HalfW - HalfBytes) {1'b0}}, dat_par_q, dat_data_q};
+
+  ckb_ram_1r1w #(
+      .Depth(BufRows),
+      .Width(BufRowW)
+  ) u_rob (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .wr_en_i  (dat_write),
+      .wr_addr_i({dat_hdr_q.txn[TrkW-1:0], dat_hdr_q.beat}),
+      .wr_data_i(rob_wr_data),
+      .rd_en_i  (issue_any && !issue_info.zero),
+      .rd_addr_i(issue_row),
+      .rd_data_o(rob_rd_data)
+  );
+
+  // READ PIPELINE
+  logic                       s1_valid_q;
+  logic       [ PortIdxW-1:0] s1_port_q;
+  beat_info_t                 s1_info_q;
+  logic                       s1_flip_q;
+  logic       [  RowBitW-1:0] s1_bit_q;
+  // Row bits above the parity are spare
+  // verilator lint_off UNUSEDSIGNAL
+  logic       [  BufRowW-1:0] s1_row;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                       s2_valid_q;
+  logic       [ PortIdxW-1:0] s2_port_q;
+  beat_info_t                 s2_info_q;
+  logic       [    HalfW-1:0] s2_data_q;
+  logic       [HalfBytes-1:0] s2_par_q;
+  logic                       s2_bad;
+  out_beat_t                  s2_out;
+  ckb_fault_t                 rob_fault_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q  <= 1'b0;
+      s2_valid_q  <= 1'b0;
+      rob_fault_q <= '0;
+    end else begin
+      s1_valid_q <= issue_any;
+      s2_valid_q <= s1_valid_q;
+      rob_fault_q.valid <= s2_valid_q && s2_bad;
+      rob_fault_q.code <= FC_ROB_PAR;
+      rob_fault_q.index <= 8'(s2_info_q.trk);
+    end
+  end
+
+  // The injected flip acts on the row as read, so the check below sees it.
+  always_comb begin
+    s1_row = rob_rd_data;
+    if (s1_flip_q && (s1_bit_q < RowBitW'(BufRowW))) begin
+      s1_row[s1_bit_q] = ~rob_rd_data[s1_bit_q];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_any) begin
+      s1_port_q <= issue_port;
+      s1_info_q <= issue_info;
+      s1_flip_q <= inj_take;
+      s1_bit_q  <= inj_i.bit_idx;
+    end
+    if (s1_valid_q) begin
+      s2_port_q <= s1_port_q;
+      s2_info_q <= s1_info_q;
+      s2_data_q <= s1_info_q.zero ? '0 : s1_row[HalfW-1:0];
+      s2_par_q  <= s1_info_q.zero ? '1 : s1_row[RowParLsb+:HalfBytes];
+    end
+  end
+
+  // Rows that arrived with bad parity or an error status are already SLVERR and logged at ingress.
+  assign s2_bad = !s2_info_q.zero && (s2_info_q.resp == AXI_RESP_OKAY) && (odd_par_flit(
+      s2_data_q
+  ) != s2_par_q);
+
+  assign fault_o[0] = rob_fault_q;
+
+  always_comb begin
+    s2_out.data = s2_data_q;
+    s2_out.par = s2_par_q;
+    s2_out.id = s2_info_q.id;
+    s2_out.resp = s2_bad ? AXI_RESP_SLVERR : s2_info_q.resp;
+    s2_out.last = s2_info_q.last;
+    s2_out.upper = s2_info_q.upper;
+    s2_out.slot = s2_info_q.slot;
+  end
+
+  // OUTPUT QUEUES
+  for (genvar p = 0; p < NumPorts; p++) begin : g_out
+    out_beat_t out_beat;
+    logic      out_push_ready;
+
+    // Occupancy output unused
+    // verilator lint_off PINCONNECTEMPTY
+    ckb_fifo #(
+        .Width($bits(out_beat_t)),
+        .Depth(OutDepth)
+    ) u_out (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .flush_i     (1'b0),
+        .push_valid_i(s2_valid_q && (s2_port_q == PortIdxW'(p))),
+        .push_ready_o(out_push_ready),
+        .push_data_i (s2_out),
+        .pop_valid_o (r_valid_o[p]),
+        .pop_ready_i (r_ready_i[p]),
+        .pop_data_o  (out_beat),
+        .count_o     ()
+    );
+    // verilator lint_on PINCONNECTEMPTY
+
+    assign out_pop[p] = r_valid_o[p] && r_ready_i[p];
+    assign r_id_o[p] = out_beat.id;
+    assign r_data_o[p] = out_beat.data;
+    assign r_par_o[p] = out_beat.par;
+    assign r_resp_o[p] = out_beat.resp;
+    assign r_last_o[p] = out_beat.last;
+    assign r_upper_o[p] = out_beat.upper;
+    assign slot_release[p] = out_pop[p] && out_beat.last;
+    assign slot_release_idx[p] = out_beat.slot;
+
+    `CKB_ASSERT(a_out_room, (s2_valid_q && (s2_port_q == PortIdxW'(p))) |-> out_push_ready)
+    `CKB_ASSERT_HANDSHAKE(a_r, r_valid_o[p], r_ready_i[p], out_beat)
+  end
+
+  // FLUSH STATUS
+  logic flush_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_done_q <= 1'b0;
+    end else begin
+      flush_done_q <= flush_q && !waiting;
+    end
+  end
+
+  assign flush_done_o = flush_done_q;
+
+  `CKB_ASSERT_HANDSHAKE(a_rline, rline_valid_i, rline_ready_o, rline_i)
+  `CKB_ASSERT(a_acq_hold, (acq_valid_o && !acq_ready_i) |=> acq_valid_o || force_q)
+  `CKB_ASSERT(a_acq_stable, (acq_valid_o && !acq_ready_i) |=> $stable(acq_flit_o) || force_q)
+  `CKB_ASSERT(a_slot_first, piece_take && piece.first |-> !slot_busy_q[slot_free_idx])
+  `CKB_ASSERT(a_slot_open, piece_take && !piece.first |-> slot_busy_q[piece_slot])
+  `CKB_ASSERT_KNOWN(a_out_known, {r_valid_o, acq_valid_o, fault_o[0].valid, fault_o[1].valid})
 
 endmodule

@@ -1,0 +1,335 @@
+// Read tracker table with per-ID return lists, data arrival, forced ends and timeouts.
+module ckb_rd_trk
+  import ckb_pkg::*;
+#(
+    parameter int unsigned NumPorts = 1,
+    parameter int unsigned NumTrk = NumRdTrk,
+    localparam int unsigned NumKeys = 64,
+    localparam int unsigned KeyW = 6,
+    localparam int unsigned AgeW = 8
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // ALLOCATION
+    input  logic                     alloc_i,
+    input  logic       [   TrkW-1:0] alloc_trk_i,
+    input  ckb_rline_t               alloc_piece_i,
+    input  logic       [RdSlotW-1:0] alloc_slot_i,
+    output logic       [ NumTrk-1:0] free_any_o,     // usable by an error piece
+    output logic       [ NumTrk-1:0] free_read_o,    // usable by a read-once
+
+    // READ-ONCE SENT
+    input logic            issued_i,
+    input logic [TrkW-1:0] issued_trk_i,
+
+    // DATA IN, REGISTERED
+    input  logic         dat_valid_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input  ckb_dat_hdr_t dat_hdr_i,    // reserved bits unused
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic         dat_perr_i,
+    output logic         dat_write_o,
+
+    // RETURN
+    output logic       [  NumTrk-1:0] cand_o    [NumPorts],
+    input  logic       [NumPorts-1:0] sel_i,
+    input  logic       [    TrkW-1:0] sel_trk_i [NumPorts],
+    input  logic       [NumPorts-1:0] done_i,
+    input  logic       [    TrkW-1:0] done_trk_i[NumPorts],
+    output ckb_rline_t                piece_o   [  NumTrk],
+    output logic       [ RdSlotW-1:0] slot_o    [  NumTrk],
+    output logic       [  NumTrk-1:0] zero_o,                // return zero data
+    output ckb_resp_e                 resp_o    [  NumTrk],
+
+    // FLUSH AND SAFETY
+    input  logic                  force_i,
+    output logic                  waiting_o,
+    input  logic                  tick_i,
+    input  logic       [AgeW-1:0] timeout_limit_i,
+    output ckb_fault_t            fault_o
+);
+
+  // Only the port and ID of a piece form its key
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [KeyW-1:0] key_of(input ckb_rline_t piece);
+    if (NumPorts == 1) begin
+      return KeyW'(piece.id);
+    end
+    return {piece.port, piece.id[3:0]};
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // TRACKER STATE
+  logic [NumTrk-1:0] busy_q, busy_d;
+  logic [NumTrk-1:0] issued_q, issued_d;
+  logic [1:0] got_q [NumTrk];
+  logic [1:0] got_d [NumTrk];
+  logic [1:0] late_q[NumTrk];  // beats of a forced end still to be dropped
+  logic [1:0] late_d[NumTrk];
+  logic [NumTrk-1:0] zero_q, zero_d;
+  logic [NumTrk-1:0] slverr_q, slverr_d;
+  logic [NumTrk-1:0] head_q, head_d;
+  logic [NumTrk-1:0] sel_q, sel_d;
+  logic [NumTrk-1:0] has_next_q, has_next_d;
+  logic [TrkW-1:0] next_q[NumTrk];
+  logic [TrkW-1:0] next_d[NumTrk];
+  logic [AgeW-1:0] age_q [NumTrk];
+  logic [AgeW-1:0] age_d [NumTrk];
+  logic [NumTrk-1:0] to_seen_q, to_seen_d;
+  logic [NumTrk-1:0] to_pend_q, to_pend_d;
+  ckb_rline_t               piece_q[NumTrk];
+  logic       [RdSlotW-1:0] slot_q [NumTrk];
+
+  // PER-KEY TAILS
+  logic [NumKeys-1:0] tail_valid_q, tail_valid_d;
+  logic [  TrkW-1:0] tail_q       [NumKeys];
+  logic [  TrkW-1:0] tail_d       [NumKeys];
+
+  logic [NumTrk-1:0] complete;
+  logic [NumTrk-1:0] waiting;
+  logic [NumTrk-1:0] sel_any;
+  logic [  KeyW-1:0] alloc_key;
+  logic              alloc_link;
+  logic [  TrkW-1:0] dat_trk;
+  logic              dat_in_range;
+  logic              dat_late;
+  logic              dat_accept;
+  logic              dat_proto;
+  logic              to_any;
+  logic [  TrkW-1:0] to_trk;
+  ckb_fault_t fault_q, fault_d;
+
+  for (genvar t = 0; t < NumTrk; t++) begin : g_status
+    assign complete[t] = zero_q[t] || (got_q[t] == 2'b11);
+    assign waiting[t] = busy_q[t] && !complete[t];
+    assign free_any_o[t] = !busy_q[t];
+    assign free_read_o[t] = !busy_q[t] && (late_q[t] == 2'b00);
+    assign piece_o[t] = piece_q[t];
+    assign slot_o[t] = slot_q[t];
+    assign zero_o[t] = zero_q[t];
+    assign resp_o[t] = slverr_q[t] ? AXI_RESP_SLVERR : (zero_q[t] ? piece_q[t].resp : AXI_RESP_OKAY);
+  end
+
+  assign waiting_o = |waiting;
+
+  // RETURN CANDIDATES
+  for (genvar p = 0; p < NumPorts; p++) begin : g_cand
+    for (genvar t = 0; t < NumTrk; t++) begin : g_trk
+      assign cand_o[p][t] = busy_q[t] && head_q[t] && !sel_q[t] && complete[t] &&
+          ((NumPorts == 1) || (piece_q[t].port == PortW'(p)));
+    end
+  end
+
+  always_comb begin
+    sel_any = '0;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      if (sel_i[p]) begin
+        sel_any[sel_trk_i[p]] = 1'b1;
+      end
+    end
+  end
+
+  // DATA CHECK
+  assign dat_trk = TrkW'(dat_hdr_i.txn);
+  assign dat_in_range = (dat_hdr_i.txn < TxnW'(NumTrk));
+  assign dat_late = dat_in_range && late_q[dat_trk][dat_hdr_i.beat];
+  assign dat_accept = dat_valid_i && dat_in_range && !dat_late && busy_q[dat_trk] &&
+      !zero_q[dat_trk] && issued_q[dat_trk] && !got_q[dat_trk][dat_hdr_i.beat];
+  assign dat_proto = dat_valid_i && !dat_late && !dat_accept;
+  assign dat_write_o = dat_accept;
+
+  assign alloc_key = key_of(alloc_piece_i);
+  assign alloc_link = tail_valid_q[alloc_key] && !sel_any[tail_q[alloc_key]];
+
+  // NEXT STATE
+  always_comb begin
+    busy_d = busy_q;
+    issued_d = issued_q;
+    got_d = got_q;
+    late_d = late_q;
+    zero_d = zero_q;
+    slverr_d = slverr_q;
+    head_d = head_q;
+    sel_d = sel_q;
+    has_next_d = has_next_q;
+    next_d = next_q;
+    age_d = age_q;
+    to_seen_d = to_seen_q;
+    to_pend_d = to_pend_q;
+    tail_valid_d = tail_valid_q;
+    tail_d = tail_q;
+
+    // read-once sent
+    if (issued_i) begin
+      issued_d[issued_trk_i] = 1'b1;
+    end
+
+    // data beat in
+    if (dat_valid_i && dat_late) begin
+      late_d[dat_trk][dat_hdr_i.beat] = 1'b0;
+    end
+    if (dat_accept) begin
+      got_d[dat_trk][dat_hdr_i.beat] = 1'b1;
+      if (dat_hdr_i.err || dat_perr_i) begin
+        slverr_d[dat_trk] = 1'b1;
+      end
+    end
+
+    // selection pops the head of its list
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      if (sel_i[p]) begin
+        sel_d[sel_trk_i[p]]  = 1'b1;
+        head_d[sel_trk_i[p]] = 1'b0;
+        if (has_next_q[sel_trk_i[p]]) begin
+          head_d[next_q[sel_trk_i[p]]] = 1'b1;
+        end
+        if (tail_q[key_of(piece_q[sel_trk_i[p]])] == sel_trk_i[p]) begin
+          tail_valid_d[key_of(piece_q[sel_trk_i[p]])] = 1'b0;
+        end
+      end
+    end
+
+    // last beat issued
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      if (done_i[p]) begin
+        busy_d[done_trk_i[p]] = 1'b0;
+        sel_d[done_trk_i[p]] = 1'b0;
+        has_next_d[done_trk_i[p]] = 1'b0;
+      end
+    end
+
+    // allocation links behind the tail of its ID
+    if (alloc_i) begin
+      busy_d[alloc_trk_i] = 1'b1;
+      issued_d[alloc_trk_i] = 1'b0;
+      got_d[alloc_trk_i] = 2'b00;
+      zero_d[alloc_trk_i] = alloc_piece_i.err || force_i;
+      slverr_d[alloc_trk_i] = !alloc_piece_i.err && force_i;
+      sel_d[alloc_trk_i] = 1'b0;
+      has_next_d[alloc_trk_i] = 1'b0;
+      age_d[alloc_trk_i] = '0;
+      to_seen_d[alloc_trk_i] = 1'b0;
+      head_d[alloc_trk_i] = !alloc_link;
+      if (alloc_link) begin
+        has_next_d[tail_q[alloc_key]] = 1'b1;
+        next_d[tail_q[alloc_key]] = alloc_trk_i;
+      end
+      tail_valid_d[alloc_key] = 1'b1;
+      tail_d[alloc_key] = alloc_trk_i;
+    end
+
+    // forced end and timeouts
+    for (int unsigned t = 0; t < NumTrk; t++) begin
+      if (busy_q[t] && !zero_q[t] && (got_d[t] != 2'b11)) begin
+        if (force_i) begin
+          zero_d[t]   = 1'b1;
+          slverr_d[t] = 1'b1;
+          late_d[t]   = issued_q[t] ? ~got_d[t] : 2'b00;
+        end else if (tick_i) begin
+          if (age_q[t] >= timeout_limit_i) begin
+            to_seen_d[t] = 1'b1;
+            to_pend_d[t] = to_pend_q[t] || !to_seen_q[t];
+          end else begin
+            age_d[t] = age_q[t] + 1'b1;
+          end
+        end
+      end
+    end
+
+    // one timeout reported per cycle
+    if (!dat_proto && to_any) begin
+      to_pend_d[to_trk] = 1'b0;
+    end
+  end
+
+  // TIMEOUT REPORT
+  always_comb begin
+    to_any = 1'b0;
+    to_trk = '0;
+    for (int t = NumTrk - 1; t >= 0; t--) begin
+      if (to_pend_q[t]) begin
+        to_any = 1'b1;
+        to_trk = TrkW'(t);
+      end
+    end
+  end
+
+  // Protocol faults win the shared fault output; a pending timeout waits a cycle.
+  always_comb begin
+    fault_d = '0;
+    if (dat_proto) begin
+      fault_d.valid = 1'b1;
+      fault_d.code  = FC_PROTO;
+      fault_d.index = dat_hdr_i.txn;
+    end else if (to_any) begin
+      fault_d.valid = 1'b1;
+      fault_d.code  = FC_TO_RDATA;
+      fault_d.index = 8'(to_trk);
+    end
+  end
+
+  assign fault_o = fault_q;
+
+  // REGISTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+      issued_q <= '0;
+      zero_q <= '0;
+      slverr_q <= '0;
+      head_q <= '0;
+      sel_q <= '0;
+      has_next_q <= '0;
+      to_seen_q <= '0;
+      to_pend_q <= '0;
+      tail_valid_q <= '0;
+      fault_q <= '0;
+      for (int unsigned t = 0; t < NumTrk; t++) begin
+        got_q[t]  <= '0;
+        late_q[t] <= '0;
+        next_q[t] <= '0;
+        age_q[t]  <= '0;
+      end
+      for (int unsigned k = 0; k < NumKeys; k++) begin
+        tail_q[k] <= '0;
+      end
+    end else begin
+      busy_q <= busy_d;
+      issued_q <= issued_d;
+      got_q <= got_d;
+      late_q <= late_d;
+      zero_q <= zero_d;
+      slverr_q <= slverr_d;
+      head_q <= head_d;
+      sel_q <= sel_d;
+      has_next_q <= has_next_d;
+      next_q <= next_d;
+      age_q <= age_d;
+      to_seen_q <= to_seen_d;
+      to_pend_q <= to_pend_d;
+      tail_valid_q <= tail_valid_d;
+      tail_q <= tail_d;
+      fault_q <= fault_d;
+    end
+  end
+
+  // Piece fields carry no reset
+  always_ff @(posedge clk_i) begin
+    if (alloc_i) begin
+      piece_q[alloc_trk_i] <= alloc_piece_i;
+      slot_q[alloc_trk_i]  <= alloc_slot_i;
+    end
+  end
+
+  `include "ckb_assert.svh"
+  `CKB_ASSERT(a_alloc_free, alloc_i |-> !busy_q[alloc_trk_i])
+  `CKB_ASSERT(a_alloc_range, alloc_i |-> (alloc_trk_i < TrkW'(NumTrk)))
+  `CKB_ASSERT(a_issue_busy, issued_i |-> busy_q[issued_trk_i] && !issued_q[issued_trk_i])
+  `CKB_ASSERT(a_tail_busy, alloc_i && tail_valid_q[alloc_key] |-> busy_q[tail_q[alloc_key]])
+  for (genvar p = 0; p < NumPorts; p++) begin : g_check
+    `CKB_ASSERT(a_sel_cand, sel_i[p] |-> cand_o[p][sel_trk_i[p]])
+    `CKB_ASSERT(a_done_sel, done_i[p] |-> busy_q[done_trk_i[p]] && sel_q[done_trk_i[p]])
+  end
+
+endmodule
