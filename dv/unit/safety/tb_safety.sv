@@ -1,0 +1,458 @@
+// Testbench for the safety unit: fault collection against a reference model, injection, watchdog.
+module tb_safety;
+  import ckb_pkg::*;
+
+  localparam int unsigned NumSrc = 16;
+  localparam int unsigned NumInj = 8;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  ckb_fault_t     [       NumSrc-1:0] fault_in;
+  ckb_obs_t                           obs_wrline;
+  ckb_obs_t                           obs_wack;
+  ckb_obs_t                           obs_b;
+  ckb_glb_cfg_t                       glb_cfg;
+  logic           [NumFaultCodes-1:0] status_clr;
+  logic           [NumFaultCodes-1:0] promote;
+  logic           [NumFaultCodes-1:0] irq_en;
+  logic                               inj_arm;
+  ckb_inj_point_e                     inj_point;
+  logic           [              8:0] inj_bit;
+  logic           [NumFaultCodes-1:0] status;
+  ckb_fault_t                         first;
+  logic                               inj_armed;
+  ckb_inj_t                           inj;
+  logic           [       NumInj-1:0] inj_fire;
+  logic                               tick;
+  logic                               fatal;
+  logic                               forced_end;
+  logic                               fault_irq;
+  logic                               fault_fatal;
+  logic                               fault_event;
+  logic           [   FaultCodeW-1:0] fault_code;
+
+  ckb_safety #(
+      .NumSrc(NumSrc),
+      .NumInj(NumInj)
+  ) dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .fault_i      (fault_in),
+      .obs_wrline_i (obs_wrline),
+      .obs_wack_i   (obs_wack),
+      .obs_b_i      (obs_b),
+      .glb_cfg_i    (glb_cfg),
+      .status_clr_i (status_clr),
+      .promote_i    (promote),
+      .irq_en_i     (irq_en),
+      .inj_arm_i    (inj_arm),
+      .inj_point_i  (inj_point),
+      .inj_bit_i    (inj_bit),
+      .status_o     (status),
+      .first_o      (first),
+      .inj_armed_o  (inj_armed),
+      .inj_o        (inj),
+      .inj_fire_i   (inj_fire),
+      .tick_o       (tick),
+      .fatal_o      (fatal),
+      .forced_end_o (forced_end),
+      .fault_irq_o  (fault_irq),
+      .fault_fatal_o(fault_fatal),
+      .fault_event_o(fault_event),
+      .fault_code_o (fault_code)
+  );
+
+  int errors = 0;
+  int cycle = 0;
+  int event_log_cycle[$];
+  logic [FaultCodeW-1:0] event_log_code[$];
+  int tick_cycles[$];
+
+  task automatic fail(input string msg);
+    errors++;
+    $error("cycle %0d: %s", cycle, msg);
+  endtask
+
+  task automatic step(input int n = 1);
+    repeat (n) @(negedge clk);
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && fault_event) begin
+      event_log_cycle.push_back(cycle);
+      event_log_code.push_back(fault_code);
+    end
+    if (rst_n && tick) tick_cycles.push_back(cycle);
+  end
+
+  // REFERENCE MODEL
+  // Written from the collection rules: status is set by every event and cleared by
+  // status_clr_i, the event shows the lowest source, first is kept until status is zero.
+  logic                           model_on = 1'b0;
+  logic       [NumFaultCodes-1:0] m_status = '0;
+  ckb_fault_t                     m_first = '0;
+  logic                           m_event = 1'b0;
+  logic       [   FaultCodeW-1:0] m_code = '0;
+  logic                           m_fatal = 1'b0;
+  logic                           m_irq = 1'b0;
+  logic                           m_forced = 1'b0;
+  int                             model_checks = 0;
+
+  always @(posedge clk) begin
+    if (model_on) begin
+      logic [NumFaultCodes-1:0] set;
+      logic [NumFaultCodes-1:0] next_status;
+      ckb_fault_t win;
+      logic found;
+      // compare what the DUT shows now with the model's view from the previous edge
+      if (status !== m_status) fail($sformatf("status %h, model %h", status, m_status));
+      if (first !== m_first) fail($sformatf("first %h, model %h", first, m_first));
+      if (fault_event !== m_event) fail("event differs from model");
+      if (m_event && fault_code !== m_code)
+        fail($sformatf("code %0d, model %0d", fault_code, m_code));
+      if (fault_fatal !== m_fatal) fail("fatal differs from model");
+      if (fault_irq !== m_irq) fail("irq differs from model");
+      if (forced_end !== m_forced) fail("forced end differs from model");
+      model_checks++;
+      // advance the model
+      m_fatal = |(m_status & (FatalDefault | promote));
+      m_irq = |(m_status & irq_en);
+      set = '0;
+      found = 1'b0;
+      win = '0;
+      for (int i = 0; i < NumSrc; i++) begin
+        if (fault_in[i].valid) begin
+          set[fault_in[i].code] = 1'b1;
+          if (!found) begin
+            win   = fault_in[i];
+            found = 1'b1;
+          end
+        end
+      end
+      next_status = (m_status & ~status_clr) | set;
+      if (next_status == 0) m_first = '0;
+      else if ((!m_first.valid || (m_status & ~status_clr) == 0) && found) m_first = win;
+      m_status = next_status;
+      m_event  = found;
+      m_code   = win.code;
+      if (set & ForcedEndCodes) m_forced = 1'b1;
+    end
+  end
+
+  task automatic idle();
+    fault_in = '0;
+    obs_wrline = '0;
+    obs_wack = '0;
+    obs_b = '0;
+    status_clr = '0;
+    inj_arm = 1'b0;
+    inj_point = INJ_AW;
+    inj_bit = '0;
+    inj_fire = '0;
+  endtask
+
+  function automatic ckb_fault_t make_fault(input ckb_fault_e code, input int index);
+    ckb_fault_t f;
+    f.valid = 1'b1;
+    f.code  = code;
+    f.index = 8'(index);
+    return f;
+  endfunction
+
+  task automatic pulse_fault(input int src, input ckb_fault_e code, input int index);
+    fault_in[src] = make_fault(code, index);
+    step();
+    fault_in[src] = '0;
+  endtask
+
+  task automatic clear_all();
+    status_clr = '1;
+    step();
+    status_clr = '0;
+    step(3);
+  endtask
+
+  // TESTS
+  task automatic test_collection();
+    int since;
+    // a logged fault: event, status, first, interrupt, no fatal
+    since = cycle;
+    pulse_fault(3, FC_W_PAR, 7);
+    step(4);
+    if (event_log_cycle.size() != 1 || event_log_code[0] != FC_W_PAR)
+      fail("one event with FC_W_PAR");
+    else if (event_log_cycle[0] - since > 2) fail("event late");
+    if (!status[FC_W_PAR]) fail("status bit not set");
+    if (!first.valid || first.code != FC_W_PAR || first.index != 8'd7) fail("first record wrong");
+    if (!fault_irq) fail("interrupt not raised");
+    if (fault_fatal || fatal) fail("logged fault raised fatal");
+    // two sources in one cycle: lowest index wins the event, both set status
+    event_log_cycle.delete();
+    event_log_code.delete();
+    fault_in[5] = make_fault(FC_WIN_MISS, 1);
+    fault_in[2] = make_fault(FC_ROB_PAR, 2);
+    step();
+    fault_in = '0;
+    step(3);
+    if (event_log_code.size() != 1 || event_log_code[0] != FC_ROB_PAR)
+      fail("lowest source not chosen");
+    if (!status[FC_WIN_MISS] || !status[FC_ROB_PAR]) fail("both status bits expected");
+    if (first.code != FC_W_PAR) fail("first record overwritten");
+    // clearing one bit keeps the first record, clearing all drops it
+    status_clr = 32'd1 << FC_W_PAR;
+    step();
+    status_clr = '0;
+    step(2);
+    if (status[FC_W_PAR]) fail("status bit not cleared");
+    if (!first.valid || first.code != FC_W_PAR) fail("first record lost while status nonzero");
+    clear_all();
+    if (status != 0 || first.valid || fault_irq) fail("clear all left state");
+    // fatal classes, forced end and promotion
+    pulse_fault(0, FC_PROTO, 3);
+    step(3);
+    if (!fault_fatal || !fatal) fail("FC_PROTO not fatal");
+    if (forced_end) fail("FC_PROTO set forced end");
+    clear_all();
+    if (fault_fatal) fail("fatal stayed after clear");
+    pulse_fault(1, FC_LINK_LOST, 0);
+    step(3);
+    if (!forced_end || !fault_fatal) fail("FC_LINK_LOST not fatal with forced end");
+    clear_all();
+    if (!forced_end) fail("forced end cleared by status clear");
+    promote = 32'd1 << FC_W_PAR;
+    pulse_fault(4, FC_W_PAR, 0);
+    step(3);
+    if (!fault_fatal) fail("promoted class not fatal");
+    promote = '0;
+    step(2);
+    if (fault_fatal) fail("fatal stayed after promotion removed");
+    irq_en = '0;
+    step(2);
+    if (fault_irq) fail("interrupt with every enable off");
+    irq_en = '1;
+    clear_all();
+  endtask
+
+  // Random events against the model, with clears and promotion changes.
+  task automatic test_random(input int cycles);
+    model_on = 1'b1;
+    // the model starts from the state reached here
+    m_status = status;
+    m_first = first;
+    m_event = 1'b0;
+    m_fatal = fault_fatal;
+    m_irq = fault_irq;
+    m_forced = forced_end;
+    for (int c = 0; c < cycles; c++) begin
+      for (int i = 0; i < NumSrc; i++) begin
+        fault_in[i] = '0;
+        if ($urandom_range(0, 19) == 0) begin
+          fault_in[i] = make_fault(ckb_fault_e'($urandom_range(1, 27)), $urandom_range(0, 255));
+        end
+      end
+      status_clr = ($urandom_range(0, 9) == 0) ? $urandom() : '0;
+      if ($urandom_range(0, 49) == 0) status_clr = '1;
+      if ($urandom_range(0, 99) == 0) promote = $urandom();
+      if ($urandom_range(0, 99) == 0) irq_en = $urandom();
+      step();
+    end
+    fault_in   = '0;
+    status_clr = '0;
+    step(3);
+    model_on = 1'b0;
+    if (model_checks < cycles) fail("model compared too few cycles");
+    promote = '0;
+    irq_en  = '1;
+    clear_all();
+  endtask
+
+  task automatic test_tick();
+    glb_cfg.tick_div = 16'd5;
+    step(30);
+    tick_cycles.delete();
+    step(40);
+    if (tick_cycles.size() != 8)
+      fail($sformatf("%0d ticks in 40 cycles, expected 8", tick_cycles.size()));
+    for (int i = 1; i < tick_cycles.size(); i++) begin
+      if (tick_cycles[i] - tick_cycles[i-1] != 5) fail("tick period is not 5");
+    end
+  endtask
+
+  task automatic test_injection();
+    int since;
+    inj_arm   = 1'b1;
+    inj_point = INJ_REQ;
+    inj_bit   = 9'd77;
+    step();
+    inj_arm = 1'b0;
+    step();
+    if (!inj_armed || !inj.armed || inj.point != INJ_REQ || inj.bit_idx != 9'd77)
+      fail("injection not armed");
+    step(5);
+    if (!inj_armed) fail("armed state lost without a fire");
+    inj_fire[3] = 1'b1;
+    step();
+    inj_fire = '0;
+    step();
+    if (inj_armed || inj.armed) fail("fire did not disarm");
+    // forced timeout on the next tick
+    event_log_cycle.delete();
+    event_log_code.delete();
+    inj_arm   = 1'b1;
+    inj_point = INJ_TMO;
+    inj_bit   = 9'd42;
+    step();
+    inj_arm = 1'b0;
+    step(12);
+    if (inj_armed) fail("forced timeout still armed after a tick");
+    if (!status[FC_TO_GRANT] || !fault_fatal) fail("forced timeout not reported as fatal");
+    if (first.code != FC_TO_GRANT || first.index != 8'd42) fail("forced timeout record wrong");
+    clear_all();
+  endtask
+
+  task automatic wrline(input int dom, input int seq, input int slot, input logic ordered = 1'b1);
+    obs_wrline = '{
+        valid: 1'b1,
+        ordered: ordered,
+        domain: 6'(dom),
+        seq: 8'(seq),
+        txn: 8'(slot),
+        err: 1'b0
+    };
+    step();
+    obs_wrline = '0;
+  endtask
+
+  task automatic wack(input int dom, input int seq, input int slot);
+    obs_wack = '{
+        valid: 1'b1,
+        ordered: 1'b0,
+        domain: 6'(dom),
+        seq: 8'(seq),
+        txn: 8'(slot),
+        err: 1'b0
+    };
+    step();
+    obs_wack = '0;
+  endtask
+
+  task automatic bresp(input int slot);
+    obs_b = '{valid: 1'b1, ordered: 1'b0, domain: '0, seq: '0, txn: 8'(slot), err: 1'b0};
+    step();
+    obs_b = '0;
+  endtask
+
+  task automatic expect_wdog(input string what, input int index, input int since);
+    step(4);
+    if (!status[FC_WDOG]) fail({what, ": no FC_WDOG"});
+    else if (first.code != FC_WDOG || first.index != 8'(index))
+      fail($sformatf("%s: record %0d/%0d", what, first.code, first.index));
+    if (event_log_cycle.size() == 0 || event_log_cycle[$] - since > 8) fail({what, ": event late"});
+    clear_all();
+  endtask
+
+  task automatic expect_clean(input string what);
+    step(4);
+    if (status != 0) fail($sformatf("%s: status %h", what, status));
+    clear_all();
+  endtask
+
+  task automatic test_watchdog();
+    int since;
+    // in-order traffic on two domains, sequence numbers starting anywhere and wrapping
+    wrline(3, 254, 10);
+    wrline(3, 255, 10);
+    wrline(9, 17, 11);
+    wrline(3, 0, 12);
+    wack(3, 254, 10);
+    wrline(9, 18, 11);
+    wack(3, 255, 10);
+    wack(9, 17, 11);
+    wack(3, 0, 12);
+    bresp(10);
+    wack(9, 18, 11);
+    bresp(11);
+    bresp(12);
+    // relaxed lines are not checked for order
+    wrline(20, 5, 30, 1'b0);
+    wrline(20, 2, 30, 1'b0);
+    wack(20, 2, 30);
+    wack(20, 5, 30);
+    bresp(30);
+    expect_clean("in-order traffic");
+    // a skipped sequence number
+    wrline(3, 1, 13);
+    since = cycle;
+    wrline(3, 3, 13);
+    expect_wdog("skipped sequence", 3, since);
+    // acks out of order
+    wrline(3, 4, 14);
+    wrline(3, 5, 14);
+    since = cycle;
+    wack(3, 5, 14);
+    expect_wdog("ack out of order", 3, since);
+    // domain 5: ack ahead of any commit
+    wrline(5, 40, 15);
+    wack(5, 40, 15);
+    since = cycle;
+    wack(5, 41, 15);
+    expect_wdog("ack ahead of commit", 5, since);
+    // B with a write-line still unacknowledged
+    wrline(7, 60, 40);
+    wrline(7, 61, 40);
+    wack(7, 60, 40);
+    since = cycle;
+    bresp(40);
+    expect_wdog("B before ack", 40, since);
+    wack(7, 61, 40);
+    expect_clean("late ack after cleared slot");
+    // injected sequence error on the next checked write-line
+    inj_arm   = 1'b1;
+    inj_point = INJ_WDOG;
+    inj_bit   = 9'd2;
+    step();
+    inj_arm = 1'b0;
+    wrline(8, 62, 41);
+    if (!inj_armed) fail("watchdog injection fired on the first line of a domain");
+    since = cycle;
+    wrline(8, 63, 41);
+    if (inj_armed) fail("watchdog injection not fired");
+    expect_wdog("injected sequence error", 8, since);
+    // the true sequence number is kept, so the next line is clean
+    wrline(8, 64, 41);
+    wack(8, 62, 41);
+    wack(8, 63, 41);
+    wack(8, 64, 41);
+    bresp(41);
+    expect_clean("after injection");
+  endtask
+
+  initial begin
+    idle();
+    glb_cfg = '0;
+    glb_cfg.tick_div = 16'd4;
+    glb_cfg.timeout_limit = TimeoutReset;
+    glb_cfg.retry_max = RetryMaxReset;
+    glb_cfg.flush_limit = FlushLimitReset;
+    promote = '0;
+    irq_en = '1;
+    step(3);
+    if (fault_event || fault_fatal || fault_irq || tick || inj_armed)
+      fail("outputs active in reset");
+    rst_n = 1'b1;
+    step(2);
+    test_collection();
+    test_random(3000);
+    test_tick();
+    test_injection();
+    test_watchdog();
+    step(5);
+    if (errors == 0) $display("tb_safety: 1 passed, 0 failed");
+    else $display("tb_safety: 0 passed, 1 failed (%0d errors)", errors);
+    $finish;
+  end
+
+endmodule
