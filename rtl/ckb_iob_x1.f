@@ -10,7 +10,15 @@ rtl/wr/ckb_wr.sv
 rtl/rd/ckb_rd_trk.sv
 rtl/rd/ckb_rd_gen.sv
 rtl/rd/ckb_rd.sv
+rtl/fab/ckb_fab_link.sv
+rtl/fab/ckb_fab_crd.sv
+rtl/fab/ckb_fab_rx_crd.sv
+rtl/fab/ckb_fab_fault_mux.sv
+rtl/fab/ckb_fab_tx.sv
+rtl/fab/ckb_fab_rx.sv
+rtl/fab/ckb_fab_req.sv
 rtl/fab/ckb_fab.sv
+rtl/safety/ckb_safety_wdog.sv
 rtl/safety/ckb_safety.sv
 rtl/regs/ckb_regs.sv
 rtl/ctrl/ckb_ctrl.sv
