@@ -52,4 +52,416 @@ module ckb_regs
     input  logic                            inj_armed_i
 );
 
+  `include "ckb_assert.svh"
+
+  localparam int unsigned RegAddrW = 12;
+  localparam int unsigned PortIdxW = 2;
+  localparam ckb_port_cfg_t PortCfgReset = ckb_ctrl_pkg::port_cfg_reset(NumPorts);
+  localparam ckb_glb_cfg_t GlbCfgReset = '{
+      retry_max: RetryMaxReset,
+      flush_limit: FlushLimitReset,
+      timeout_limit: TimeoutReset,
+      tick_div: TickDivReset
+  };
+
+  typedef enum logic [3:0] {
+    SEL_NONE,
+    SEL_ID,
+    SEL_STATE,
+    SEL_CMD,
+    SEL_RETRY_MAX,
+    SEL_FLUSH_LIMIT,
+    SEL_TIMEOUT,
+    SEL_TICK_DIV,
+    SEL_FAULT_STATUS,
+    SEL_FAULT_PROMOTE,
+    SEL_FAULT_IRQ_EN,
+    SEL_FAULT_FIRST,
+    SEL_INJ_CTRL,
+    SEL_DOM_FAILED_LO,
+    SEL_DOM_FAILED_HI,
+    SEL_PORT
+  } reg_sel_e;
+
+  typedef enum logic [2:0] {
+    FIELD_DMODE,
+    FIELD_QOS,
+    FIELD_WIN_BASE,
+    FIELD_WIN_TARGET,
+    FIELD_WIN_CFG
+  } port_field_e;
+
+  // FIELD PACKING
+  function automatic logic [31:0] strobe_merge(
+      input logic [31:0] old_word, input logic [31:0] new_word, input logic [3:0] strobe);
+    logic [31:0] merged;
+    for (int unsigned b = 0; b < 4; b++) begin
+      merged[8*b+:8] = strobe[b] ? new_word[8*b+:8] : old_word[8*b+:8];
+    end
+    return merged;
+  endfunction
+
+  function automatic logic [31:0] strobe_mask(input logic [3:0] strobe);
+    logic [31:0] mask;
+    for (int unsigned b = 0; b < 4; b++) begin
+      mask[8*b+:8] = {8{strobe[b]}};
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [31:0] qos_word(input ckb_qos_t qos);
+    return {
+      1'b0, qos.rd_slot_cap, 1'b0, qos.wr_slot_cap, qos.rd_trk_cap, qos.wr_trk_cap, qos.weight
+    };
+  endfunction
+
+  function automatic logic [31:0] field_word(input ckb_port_cfg_t cfg, input port_field_e field,
+                                             input logic [PortIdxW-1:0] win);
+    logic [31:0] word;
+    word = '0;
+    unique case (field)
+      FIELD_DMODE: word[1:0] = cfg.dmode;
+      FIELD_QOS: word = qos_word(cfg.qos);
+      FIELD_WIN_BASE: word[WinBaseW-1:0] = cfg.win[win].base;
+      FIELD_WIN_TARGET: word[WinBaseW-1:0] = cfg.win[win].target;
+      FIELD_WIN_CFG: begin
+        word[0] = cfg.win[win].en;
+        word[13:8] = cfg.win[win].size_log2;
+      end
+      default: word = '0;
+    endcase
+    return word;
+  endfunction
+
+  // DECODE
+  logic        [RegAddrW-1:0] offset;
+  logic                       upper_zero;
+  reg_sel_e                   sel;
+  logic                       sel_active;
+  logic        [PortIdxW-1:0] sel_port;
+  port_field_e                sel_field;
+  logic        [PortIdxW-1:0] sel_win;
+  logic                       sel_port_ok;
+  logic                       read_only;
+  logic                       read_err;
+  logic                       write_err;
+
+  assign offset = paddr_i[RegAddrW-1:0];
+
+  if (ApbAddrW > RegAddrW) begin : gen_upper
+    assign upper_zero = ~|paddr_i[ApbAddrW-1:RegAddrW];
+  end else begin : gen_no_upper
+    assign upper_zero = 1'b1;
+  end
+
+  always_comb begin
+    sel = SEL_NONE;
+    sel_active = 1'b0;
+    sel_port = offset[7:6];
+    sel_field = FIELD_DMODE;
+    sel_win = '0;
+    sel_port_ok = 1'b0;
+
+    // Global registers
+    unique case (offset)
+      RegId: sel = SEL_ID;
+      RegState: sel = SEL_STATE;
+      RegCmd: sel = SEL_CMD;
+      RegRetryMax: sel = SEL_RETRY_MAX;
+      RegFlushLimit: sel = SEL_FLUSH_LIMIT;
+      RegTimeout: sel = SEL_TIMEOUT;
+      RegTickDiv: sel = SEL_TICK_DIV;
+      RegFaultStatus: sel = SEL_FAULT_STATUS;
+      RegFaultPromote: sel = SEL_FAULT_PROMOTE;
+      RegFaultIrqEn: sel = SEL_FAULT_IRQ_EN;
+      RegFaultFirst: sel = SEL_FAULT_FIRST;
+      RegInjCtrl: sel = SEL_INJ_CTRL;
+      RegDomFailedLo: sel = SEL_DOM_FAILED_LO;
+      RegDomFailedHi: sel = SEL_DOM_FAILED_HI;
+      default: sel = SEL_NONE;
+    endcase
+
+    // Per-port blocks
+    if ((offset[11:8] == RegShadowBase[11:8]) || (offset[11:8] == RegActiveBase[11:8])) begin
+      sel_active = (offset[11:8] == RegActiveBase[11:8]);
+      if (offset[5:0] == RegPortDmode[5:0]) begin
+        sel_field   = FIELD_DMODE;
+        sel_port_ok = 1'b1;
+      end
+      if (offset[5:0] == RegPortQos[5:0]) begin
+        sel_field   = FIELD_QOS;
+        sel_port_ok = 1'b1;
+      end
+      for (int unsigned w = 0; w < NumWin; w++) begin
+        if (offset[5:0] == 6'(RegPortWinBase + w * RegWinStride)) begin
+          sel_field = FIELD_WIN_BASE;
+          sel_win = PortIdxW'(w);
+          sel_port_ok = 1'b1;
+        end
+        if (offset[5:0] == 6'(RegPortWinTarget + w * RegWinStride)) begin
+          sel_field = FIELD_WIN_TARGET;
+          sel_win = PortIdxW'(w);
+          sel_port_ok = 1'b1;
+        end
+        if (offset[5:0] == 6'(RegPortWinCfg + w * RegWinStride)) begin
+          sel_field = FIELD_WIN_CFG;
+          sel_win = PortIdxW'(w);
+          sel_port_ok = 1'b1;
+        end
+      end
+      if (sel_port_ok && (32'(sel_port) < NumPorts)) begin
+        sel = SEL_PORT;
+      end
+    end
+
+    if (!upper_zero) begin
+      sel = SEL_NONE;
+    end
+  end
+
+  assign read_only = (sel == SEL_ID) || (sel == SEL_STATE) || (sel == SEL_FAULT_FIRST) ||
+                     ((sel == SEL_PORT) && sel_active);
+  assign read_err = (sel == SEL_NONE);
+  assign write_err = (sel == SEL_NONE) || read_only;
+
+  // REGISTERS
+  ckb_port_cfg_t [NumPorts-1:0] shadow_d, shadow_q;
+  logic [NumPorts-1:0] written_d, written_q;
+  ckb_glb_cfg_t glb_d, glb_q;
+  logic [NumFaultCodes-1:0] promote_d, promote_q;
+  logic [NumFaultCodes-1:0] irq_en_d, irq_en_q;
+  ckb_inj_point_e inj_point_d, inj_point_q;
+  logic [8:0] inj_bit_d, inj_bit_q;
+  logic apply_d, apply_q;
+  logic flush_d, flush_q;
+  logic resume_d, resume_q;
+  logic inj_arm_d, inj_arm_q;
+  logic [NumFaultCodes-1:0] fault_clr_d, fault_clr_q;
+  logic [NumDom-1:0] dom_fail_clr_d, dom_fail_clr_q;
+  logic pready_q;
+  logic [31:0] prdata_d, prdata_q;
+  logic pslverr_d, pslverr_q;
+
+  // READ MUX
+  logic [31:0] port_word;
+  logic [31:0] read_word;
+
+  always_comb begin
+    port_word = '0;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      if (sel_port == PortIdxW'(p)) begin
+        port_word = field_word(sel_active ? active_cfg_i[p] : shadow_q[p], sel_field, sel_win);
+      end
+    end
+  end
+
+  always_comb begin
+    read_word = '0;
+    unique case (sel)
+      SEL_ID: read_word = {IdMagic, 8'(NumPorts), IdVersion};
+      SEL_STATE: begin
+        read_word[1:0] = state_i;
+        read_word[2]   = link_up_i;
+        read_word[3]   = forced_end_i;
+        read_word[6:4] = apply_status_i;
+        read_word[7]   = inj_armed_i;
+      end
+      SEL_RETRY_MAX: read_word[3:0] = glb_q.retry_max;
+      SEL_FLUSH_LIMIT: read_word[15:0] = glb_q.flush_limit;
+      SEL_TIMEOUT: read_word[7:0] = glb_q.timeout_limit;
+      SEL_TICK_DIV: read_word[15:0] = glb_q.tick_div;
+      SEL_FAULT_STATUS: read_word = fault_status_i;
+      SEL_FAULT_PROMOTE: read_word = promote_q;
+      SEL_FAULT_IRQ_EN: read_word = irq_en_q;
+      SEL_FAULT_FIRST: begin
+        read_word[FaultCodeW-1:0] = fault_first_i.code;
+        read_word[15:8] = fault_first_i.index;
+        read_word[31] = fault_first_i.valid;
+      end
+      SEL_INJ_CTRL: begin
+        read_word[3:0]  = inj_point_q;
+        read_word[16:8] = inj_bit_q;
+        read_word[31]   = inj_armed_i;
+      end
+      SEL_DOM_FAILED_LO: read_word = dom_failed_i[31:0];
+      SEL_DOM_FAILED_HI: read_word = dom_failed_i[63:32];
+      SEL_PORT: read_word = port_word;
+      default: read_word = '0;
+    endcase
+  end
+
+  // APB
+  // Read data and the error flag are taken in every cycle that psel is high, so the access
+  // phase drives them from flops and a transfer that overlaps reset still completes.
+  logic access;
+  logic write_commit;
+  logic [31:0] wmask;
+
+  assign access = psel_i && penable_i && pready_q;
+  assign write_commit = access && pwrite_i && !write_err;
+  assign wmask = strobe_mask(pstrb_i);
+
+  always_comb begin
+    prdata_d  = prdata_q;
+    pslverr_d = pslverr_q;
+    if (psel_i) begin
+      prdata_d  = pwrite_i ? '0 : read_word;
+      pslverr_d = pwrite_i ? write_err : read_err;
+    end
+  end
+
+  // WRITES
+  always_comb begin
+    logic [31:0] merged;
+    ckb_port_cfg_t cfg;
+
+    shadow_d = shadow_q;
+    written_d = written_q & ~shadow_taken_i;
+    glb_d = glb_q;
+    promote_d = promote_q;
+    irq_en_d = irq_en_q;
+    inj_point_d = inj_point_q;
+    inj_bit_d = inj_bit_q;
+    apply_d = 1'b0;
+    flush_d = 1'b0;
+    resume_d = 1'b0;
+    inj_arm_d = 1'b0;
+    fault_clr_d = '0;
+    dom_fail_clr_d = '0;
+    merged = strobe_merge(read_word, pwdata_i, pstrb_i);
+    cfg = shadow_q[0];
+
+    if (write_commit) begin
+      unique case (sel)
+        SEL_CMD: begin
+          apply_d  = pstrb_i[0] && pwdata_i[0];
+          flush_d  = pstrb_i[0] && pwdata_i[1];
+          resume_d = pstrb_i[0] && pwdata_i[2];
+        end
+        SEL_RETRY_MAX: glb_d.retry_max = merged[3:0];
+        SEL_FLUSH_LIMIT: glb_d.flush_limit = merged[15:0];
+        SEL_TIMEOUT: glb_d.timeout_limit = merged[7:0];
+        SEL_TICK_DIV: glb_d.tick_div = merged[15:0];
+        SEL_FAULT_STATUS: fault_clr_d = pwdata_i & wmask;
+        SEL_FAULT_PROMOTE: promote_d = merged;
+        SEL_FAULT_IRQ_EN: irq_en_d = merged;
+        SEL_INJ_CTRL: begin
+          inj_point_d = ckb_inj_point_e'(merged[3:0]);
+          inj_bit_d   = merged[16:8];
+          inj_arm_d   = pstrb_i[3] && pwdata_i[31];
+        end
+        SEL_DOM_FAILED_LO: dom_fail_clr_d[31:0] = pwdata_i & wmask;
+        SEL_DOM_FAILED_HI: dom_fail_clr_d[63:32] = pwdata_i & wmask;
+        SEL_PORT: begin
+          for (int unsigned p = 0; p < NumPorts; p++) begin
+            if (sel_port == PortIdxW'(p)) begin
+              cfg = shadow_q[p];
+              unique case (sel_field)
+                // The reserved mode 3 is never stored, the field keeps its value.
+                FIELD_DMODE: begin
+                  if (merged[1:0] != 2'd3) begin
+                    cfg.dmode = ckb_dmode_e'(merged[1:0]);
+                  end
+                end
+                FIELD_QOS: begin
+                  cfg.qos.weight = merged[3:0];
+                  cfg.qos.wr_trk_cap = merged[9:4];
+                  cfg.qos.rd_trk_cap = merged[15:10];
+                  cfg.qos.wr_slot_cap = merged[22:16];
+                  cfg.qos.rd_slot_cap = merged[30:24];
+                end
+                FIELD_WIN_BASE: cfg.win[sel_win].base = merged[WinBaseW-1:0];
+                FIELD_WIN_TARGET: cfg.win[sel_win].target = merged[WinBaseW-1:0];
+                FIELD_WIN_CFG: begin
+                  cfg.win[sel_win].en = merged[0];
+                  cfg.win[sel_win].size_log2 = merged[13:8];
+                end
+                default: cfg = shadow_q[p];
+              endcase
+              shadow_d[p]  = cfg;
+              written_d[p] = 1'b1;
+            end
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_q <= {NumPorts{PortCfgReset}};
+      written_q <= '0;
+      glb_q <= GlbCfgReset;
+      promote_q <= '0;
+      irq_en_q <= '1;
+      inj_point_q <= INJ_AW;
+      inj_bit_q <= '0;
+      apply_q <= 1'b0;
+      flush_q <= 1'b0;
+      resume_q <= 1'b0;
+      inj_arm_q <= 1'b0;
+      fault_clr_q <= '0;
+      dom_fail_clr_q <= '0;
+      pready_q <= 1'b0;
+      prdata_q <= '0;
+      pslverr_q <= 1'b0;
+    end else begin
+      shadow_q <= shadow_d;
+      written_q <= written_d;
+      glb_q <= glb_d;
+      promote_q <= promote_d;
+      irq_en_q <= irq_en_d;
+      inj_point_q <= inj_point_d;
+      inj_bit_q <= inj_bit_d;
+      apply_q <= apply_d;
+      flush_q <= flush_d;
+      resume_q <= resume_d;
+      inj_arm_q <= inj_arm_d;
+      fault_clr_q <= fault_clr_d;
+      dom_fail_clr_q <= dom_fail_clr_d;
+      pready_q <= 1'b1;
+      prdata_q <= prdata_d;
+      pslverr_q <= pslverr_d;
+    end
+  end
+
+  // OUTPUTS
+  assign pready_o = pready_q;
+  assign prdata_o = prdata_q;
+  assign pslverr_o = pslverr_q;
+  assign shadow_cfg_o = shadow_q;
+  assign shadow_written_o = written_q;
+  assign glb_cfg_o = glb_q;
+  assign apply_o = apply_q;
+  assign flush_o = flush_q;
+  assign resume_o = resume_q;
+  assign dom_fail_clr_o = dom_fail_clr_q;
+  assign fault_clr_o = fault_clr_q;
+  assign fault_promote_o = promote_q;
+  assign fault_irq_en_o = irq_en_q;
+  assign inj_arm_o = inj_arm_q;
+  assign inj_point_o = inj_point_q;
+  assign inj_bit_o = inj_bit_q;
+
+  // The privilege attributes are not checked, every access is allowed.
+  logic unused_prot;
+  assign unused_prot = ^pprot_i;
+
+  // ASSERTIONS
+  `CKB_ASSUME(apb_enable_needs_select, penable_i |-> psel_i)
+  `CKB_ASSUME(apb_setup_before_access, (psel_i && !penable_i) |=> (psel_i && penable_i))
+  `CKB_ASSUME(apb_address_stable, (psel_i && !penable_i) |=> $stable(paddr_i))
+  `CKB_ASSERT(cmd_single_cycle,
+              (apply_q || flush_q || resume_q) |=> !(apply_q || flush_q || resume_q))
+  `CKB_ASSERT(inj_arm_single_cycle, inj_arm_q |=> !inj_arm_q)
+  `CKB_ASSUME(taken_only_when_written, !(|(shadow_taken_i & ~written_q)))
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_port_checks
+    `CKB_ASSERT(dmode_never_reserved, shadow_q[p].dmode != 2'd3)
+  end
+  `CKB_ASSERT_KNOWN(pready_known, pready_o)
+  `CKB_ASSERT_KNOWN(pslverr_known, pslverr_o)
+  `CKB_ASSERT_KNOWN(command_known, {apply_o, flush_o, resume_o, inj_arm_o})
+
 endmodule

@@ -1,0 +1,5 @@
++incdir+rtl/common
+rtl/pkg/ckb_pkg.sv
+rtl/ctrl/ckb_ctrl_pkg.sv
+rtl/ctrl/ckb_ctrl.sv
+dv/unit/ctrl/tb.sv
