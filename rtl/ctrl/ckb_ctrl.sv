@@ -42,6 +42,25 @@ module ckb_ctrl
 
   `include "ckb_assert.svh"
 
+  // RESET VALUES
+  // One window covers the whole address space and the engine pools are split evenly, so
+  // the caps of every port sum to no more than the pool.
+  function automatic ckb_port_cfg_t port_cfg_reset();
+    ckb_port_cfg_t cfg;
+    cfg = '0;
+    cfg.dmode = DMODE_PER_ID;
+    cfg.qos.weight = 4'd1;
+    cfg.qos.wr_trk_cap = TrkW'(NumWrTrk / NumPorts);
+    cfg.qos.rd_trk_cap = TrkW'(NumRdTrk / NumPorts);
+    cfg.qos.wr_slot_cap = WrSlotW'(NumWrSlot / NumPorts);
+    cfg.qos.rd_slot_cap = (RdSlotW + 1)'(NumRdSlot / NumPorts);
+    cfg.win[0].en = 1'b1;
+    cfg.win[0].size_log2 = 6'(AddrW);
+    return cfg;
+  endfunction
+
+  localparam ckb_port_cfg_t PortCfgReset = port_cfg_reset();
+
   // Idle and done flags are not trusted until this many cycles after acceptance stops,
   // because a burst taken in the last open cycle may not show in them yet.
   localparam int unsigned SettleCycles = 4;
@@ -49,7 +68,6 @@ module ckb_ctrl
   localparam int unsigned LinkHoldCycles = 8;
   localparam int unsigned LinkHoldW = 4;
   localparam int unsigned FlushCountW = 16;
-  localparam ckb_port_cfg_t PortCfgReset = ckb_ctrl_pkg::port_cfg_reset(NumPorts);
 
   typedef enum logic [1:0] {
     LINK_ON   = 2'd0,

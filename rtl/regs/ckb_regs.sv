@@ -54,9 +54,27 @@ module ckb_regs
 
   `include "ckb_assert.svh"
 
+  // RESET VALUES
+  // One window covers the whole address space and the engine pools are split evenly, so
+  // the caps of every port sum to no more than the pool.
+  function automatic ckb_port_cfg_t port_cfg_reset();
+    ckb_port_cfg_t cfg;
+    cfg = '0;
+    cfg.dmode = DMODE_PER_ID;
+    cfg.qos.weight = 4'd1;
+    cfg.qos.wr_trk_cap = TrkW'(NumWrTrk / NumPorts);
+    cfg.qos.rd_trk_cap = TrkW'(NumRdTrk / NumPorts);
+    cfg.qos.wr_slot_cap = WrSlotW'(NumWrSlot / NumPorts);
+    cfg.qos.rd_slot_cap = (RdSlotW + 1)'(NumRdSlot / NumPorts);
+    cfg.win[0].en = 1'b1;
+    cfg.win[0].size_log2 = 6'(AddrW);
+    return cfg;
+  endfunction
+
+  localparam ckb_port_cfg_t PortCfgReset = port_cfg_reset();
+
   localparam int unsigned RegAddrW = 12;
   localparam int unsigned PortIdxW = 2;
-  localparam ckb_port_cfg_t PortCfgReset = ckb_ctrl_pkg::port_cfg_reset(NumPorts);
   localparam ckb_glb_cfg_t GlbCfgReset = '{
       retry_max: RetryMaxReset,
       flush_limit: FlushLimitReset,

@@ -1,5 +1,5 @@
 // Register map testbench for the one-port and four-port variants.
-module tb;
+module tb_regs;
 
   logic clk;
   logic done_one;

@@ -1,5 +1,5 @@
 // Controller sequences on the four-port variant: transfers, flushes, safe state and resume.
-module tb;
+module tb_ctrl;
   import ckb_pkg::*;
 
   localparam int unsigned NumPorts = 4;
