@@ -5,6 +5,13 @@ rtl/common/ckb_skid.sv
 rtl/common/ckb_rst_sync.sv
 rtl/common/ckb_rr_arb.sv
 rtl/common/ckb_ram_1r1w.sv
+rtl/fe/ckb_fe_pkg.sv
+rtl/fe/ckb_fe_ax.sv
+rtl/fe/ckb_fe_wgen.sv
+rtl/fe/ckb_fe_wline.sv
+rtl/fe/ckb_fe_rgen.sv
+rtl/fe/ckb_fe_b.sv
+rtl/fe/ckb_fe_r.sv
 rtl/fe/ckb_fe.sv
 rtl/wr/ckb_wr.sv
 rtl/rd/ckb_rd_trk.sv

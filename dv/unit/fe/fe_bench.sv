@@ -1,0 +1,794 @@
+// Self-checking bench for one front-end variant, with its own expected-value model.
+module fe_bench
+  import ckb_pkg::*;
+#(
+    parameter int DataW = 256,
+    parameter int IdW = 6,
+    parameter int PortIdx = 0
+) (
+    output logic done_o,
+    output int   errors_o
+);
+
+  localparam int StrbW = DataW / 8;
+  localparam int BusLog2 = $clog2(StrbW);
+  localparam int Parts = 64 / StrbW;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = !clk;
+
+  int errors = 0;
+  assign errors_o = errors;
+
+  // DUT SIGNALS
+  logic awvalid, awready;
+  logic [IdW-1:0] awid;
+  logic [39:0] awaddr;
+  logic [7:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  logic awlock;
+  logic [3:0] awcache, awqos;
+  logic [2:0] awprot;
+  logic [4:0] awaddr_par, awctl_par;
+  logic wvalid, wready;
+  logic [DataW-1:0] wdata;
+  logic [StrbW-1:0] wstrb, wdata_par;
+  logic wlast;
+  logic [StrbW/8-1:0] wstrb_par;
+  logic wlast_par;
+  logic bvalid, bready;
+  logic [IdW-1:0] bid;
+  logic [1:0] bresp, bpar;
+  logic arvalid, arready;
+  logic [IdW-1:0] arid;
+  logic [39:0] araddr;
+  logic [7:0] arlen;
+  logic [2:0] arsize;
+  logic [1:0] arburst;
+  logic arlock;
+  logic [3:0] arcache, arqos;
+  logic [2:0] arprot;
+  logic [4:0] araddr_par, arctl_par;
+  logic rvalid, rready;
+  logic [IdW-1:0] rid;
+  logic [DataW-1:0] rdata;
+  logic [1:0] rresp;
+  logic rlast;
+  logic [StrbW-1:0] rdata_par;
+  logic [1:0] rctl_par;
+  ckb_port_cfg_t cfg;
+  logic accept_en, safe, idle;
+  logic wline_valid, wline_ready;
+  ckb_wline_t wline;
+  logic rline_valid, rline_ready;
+  ckb_rline_t rline;
+  logic b_valid, b_ready;
+  logic [5:0] b_id;
+  ckb_resp_e b_resp;
+  logic r_valid, r_ready;
+  logic [5:0] r_id;
+  logic [255:0] r_data;
+  logic [31:0] r_par;
+  ckb_resp_e r_resp;
+  logic r_last, r_upper;
+  ckb_fault_t [3:0] fault;
+  ckb_inj_t inj;
+  logic inj_fire;
+
+  ckb_fe #(
+      .DataW  (DataW),
+      .IdW    (IdW),
+      .PortIdx(PortIdx)
+  ) dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .awvalid_i    (awvalid),
+      .awready_o    (awready),
+      .awid_i       (awid),
+      .awaddr_i     (awaddr),
+      .awlen_i      (awlen),
+      .awsize_i     (awsize),
+      .awburst_i    (awburst),
+      .awlock_i     (awlock),
+      .awcache_i    (awcache),
+      .awprot_i     (awprot),
+      .awqos_i      (awqos),
+      .awaddr_par_i (awaddr_par),
+      .awctl_par_i  (awctl_par),
+      .wvalid_i     (wvalid),
+      .wready_o     (wready),
+      .wdata_i      (wdata),
+      .wstrb_i      (wstrb),
+      .wlast_i      (wlast),
+      .wdata_par_i  (wdata_par),
+      .wstrb_par_i  (wstrb_par),
+      .wlast_par_i  (wlast_par),
+      .bvalid_o     (bvalid),
+      .bready_i     (bready),
+      .bid_o        (bid),
+      .bresp_o      (bresp),
+      .bpar_o       (bpar),
+      .arvalid_i    (arvalid),
+      .arready_o    (arready),
+      .arid_i       (arid),
+      .araddr_i     (araddr),
+      .arlen_i      (arlen),
+      .arsize_i     (arsize),
+      .arburst_i    (arburst),
+      .arlock_i     (arlock),
+      .arcache_i    (arcache),
+      .arprot_i     (arprot),
+      .arqos_i      (arqos),
+      .araddr_par_i (araddr_par),
+      .arctl_par_i  (arctl_par),
+      .rvalid_o     (rvalid),
+      .rready_i     (rready),
+      .rid_o        (rid),
+      .rdata_o      (rdata),
+      .rresp_o      (rresp),
+      .rlast_o      (rlast),
+      .rdata_par_o  (rdata_par),
+      .rctl_par_o   (rctl_par),
+      .cfg_i        (cfg),
+      .accept_en_i  (accept_en),
+      .safe_i       (safe),
+      .idle_o       (idle),
+      .wline_valid_o(wline_valid),
+      .wline_ready_i(wline_ready),
+      .wline_o      (wline),
+      .rline_valid_o(rline_valid),
+      .rline_ready_i(rline_ready),
+      .rline_o      (rline),
+      .b_valid_i    (b_valid),
+      .b_ready_o    (b_ready),
+      .b_id_i       (b_id),
+      .b_resp_i     (b_resp),
+      .r_valid_i    (r_valid),
+      .r_ready_o    (r_ready),
+      .r_id_i       (r_id),
+      .r_data_i     (r_data),
+      .r_par_i      (r_par),
+      .r_resp_i     (r_resp),
+      .r_last_i     (r_last),
+      .r_upper_i    (r_upper),
+      .fault_o      (fault),
+      .inj_i        (inj),
+      .inj_fire_o   (inj_fire)
+  );
+
+  logic awready_q, wready_q, arready_q;
+  logic b_ready_q, r_ready_q;
+
+  // REFERENCE HELPERS
+  function automatic bit par8(input bit [7:0] value);
+    return ~(^value);
+  endfunction
+
+  function automatic bit [4:0] par_addr(input bit [39:0] addr);
+    bit [4:0] parity;
+    for (int i = 0; i < 5; i++) parity[i] = par8(addr[8*i+:8]);
+    return parity;
+  endfunction
+
+  // Address of beat n as the AXI protocol defines it
+  function automatic bit [39:0] beat_addr(input bit [39:0] start, input int len, input int size,
+                                          input int burst, input int n);
+    bit [39:0] aligned, lower, total;
+    aligned = (start >> size) << size;
+    if (burst == 0) return start;
+    if (n == 0) return start;
+    if (burst == 1) return aligned + 40'(n << size);
+    total = 40'((len + 1) << size);
+    lower = (start / total) * total;
+    begin
+      bit [39:0] a;
+      a = aligned + 40'(n << size);
+      if (a >= lower + total) a = a - total;
+      return a;
+    end
+  endfunction
+
+  typedef struct {
+    bit en;
+    int size_log2;
+    bit [39:0] base;
+    bit [39:0] target;
+  } win_t;
+
+  win_t win[4];
+
+  // Returns -1 on a miss
+  function automatic int win_match(input bit [39:0] addr);
+    for (int w = 0; w < 4; w++) begin
+      int s;
+      s = win[w].size_log2 < 12 ? 12 : (win[w].size_log2 > 40 ? 40 : win[w].size_log2);
+      if (win[w].en && ((s == 40) || ((addr >> s) == (win[w].base >> s)))) return w;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit [39:0] translate(input bit [39:0] addr, input int w);
+    int s;
+    bit [39:0] low;
+    if (w < 0) return addr;
+    s   = win[w].size_log2 < 12 ? 12 : (win[w].size_log2 > 40 ? 40 : win[w].size_log2);
+    low = (s == 40) ? 40'hFF_FFFF_FFFF : ((40'd1 << s) - 1);
+    return (addr & low) | (win[w].target & ~low);
+  endfunction
+
+  task automatic apply_windows();
+    for (int w = 0; w < 4; w++) begin
+      cfg.win[w].en = win[w].en;
+      cfg.win[w].size_log2 = 6'(win[w].size_log2);
+      cfg.win[w].base = win[w].base[39:12];
+      cfg.win[w].target = win[w].target[39:12];
+    end
+  endtask
+
+  // STIMULUS AND EXPECTED QUEUES
+  typedef struct {
+    bit [IdW-1:0] id;
+    bit [39:0] addr;
+    bit [7:0] len;
+    bit [2:0] size;
+    bit [1:0] burst;
+    bit [9:0] flip;  // parity bits to flip: [4:0] address, [9:5] control
+  } ax_t;
+
+  typedef struct {
+    bit [DataW-1:0] data;
+    bit [StrbW-1:0] strb;
+    bit last;
+    bit flip;  // corrupt one data parity bit
+  } wbeat_t;
+
+  typedef struct {
+    bit [IdW-1:0] id;
+    bit [1:0] resp;
+  } b_t;
+
+  typedef struct {
+    bit [IdW-1:0] id;
+    bit [255:0] row;
+    bit [31:0] row_par;
+    bit upper;
+    bit [1:0] resp;
+    bit last;
+  } r_t;
+
+  ax_t aw_q[$], ar_q[$];
+  wbeat_t w_q[$];
+  ckb_wline_t exp_wl[$];
+  ckb_rline_t exp_rl[$];
+  b_t b_drive_q[$], b_exp_q[$];
+  r_t r_drive_q[$], r_exp_q[$];
+  int exp_fault[32];
+  int seen_fault[32];
+  int inj_fires = 0;
+  int wl_seen = 0, rl_seen = 0, b_seen = 0, r_seen = 0;
+  int ready_pct = 70;
+
+  // Valid byte lanes of beat n
+  function automatic bit [StrbW-1:0] beat_lanes(input ax_t b, input int n);
+    bit [39:0] a;
+    int lo, hi;
+    bit [StrbW-1:0] lanes;
+    a = beat_addr(b.addr, b.len, b.size, b.burst, n);
+    lo = a % StrbW;
+    hi = ((a >> b.size) << b.size) % StrbW + (1 << b.size) - 1;
+    lanes = '0;
+    for (int j = 0; j < StrbW; j++) lanes[j] = (j >= lo) && (j <= hi);
+    return lanes;
+  endfunction
+
+  // Expected entries of a write burst; bad_beat < 0 means clean W data
+  task automatic expect_write(input ax_t b, input wbeat_t beats[$], input int bad_beat);
+    bit addr_bad, ctl_bad, shape_bad;
+    int w;
+    bit [39:0] x;
+    ckb_wline_t e;
+    bit [63:0] mask;
+    bit [511:0] data;
+    bit [63:0] lpar;
+    int emitted;
+    bit [39:0] a, na;
+    bit close;
+    addr_bad = (b.flip[4:0] != 0) || b.flip[8] || b.flip[9];
+    ctl_bad = b.flip[5] || b.flip[6] || b.flip[7];
+    shape_bad = (b.burst == 3) || (b.size > BusLog2) ||
+        (b.burst == 2 && !(b.len inside {1, 3, 7, 15})) ||
+        (b.burst == 2 && (b.addr % (1 << b.size)) != 0);
+    w = win_match(b.addr);
+    x = translate(b.addr, w);
+    e = '0;
+    e.port = PortW'(PortIdx);
+    e.id = AxiIdW'(b.id);
+    if (ctl_bad) begin
+      exp_fault[FC_AW_CTL_PAR]++;
+      return;
+    end
+    if (addr_bad) exp_fault[FC_AW_ADDR_PAR]++;
+    else if (w < 0) exp_fault[FC_WIN_MISS]++;
+    if (addr_bad || w < 0 || shape_bad || safe) begin
+      e.kind  = WL_DROP;
+      e.first = 1;
+      e.last  = 1;
+      e.resp  = (w < 0 && !safe) ? AXI_RESP_DECERR : AXI_RESP_SLVERR;
+      e.lpar  = '1;
+      e.laddr = 34'(beat_addr(x, b.len, b.size, b.burst, b.len) >> 6);
+      e.apar  = par_addr({e.laddr, 6'd0});
+      exp_wl.push_back(e);
+      if (bad_beat >= 0) exp_fault[FC_W_PAR]++;
+      return;
+    end
+    emitted = 0;
+    mask = '0;
+    data = '0;
+    lpar = '1;
+    for (int n = 0; n <= b.len; n++) begin
+      a = beat_addr(b.addr, b.len, b.size, b.burst, n);
+      if (n == bad_beat) begin
+        exp_fault[FC_W_PAR]++;
+        e.kind  = WL_DROP;
+        e.first = (emitted == 0);
+        e.last  = 1;
+        e.resp  = AXI_RESP_SLVERR;
+        e.mask  = '0;
+        e.data  = '0;
+        e.lpar  = '1;
+        e.laddr = 34'(translate(beat_addr(b.addr, b.len, b.size, b.burst, b.len), w) >> 6);
+        e.apar  = par_addr({e.laddr, 6'd0});
+        exp_wl.push_back(e);
+        return;
+      end
+      for (int j = 0; j < StrbW; j++) begin
+        if (beats[n].strb[j]) begin
+          int lane;
+          lane = (a % 64) / StrbW * StrbW + j;
+          mask[lane] = 1;
+          data[8*lane+:8] = beats[n].data[8*j+:8];
+          lpar[lane] = ^beats[n].data[8*j+:8];
+        end
+      end
+      if (n == b.len) begin
+        close = 1;
+      end else begin
+        na = beat_addr(b.addr, b.len, b.size, b.burst, n + 1);
+        close = (b.burst != 0) && (((na >> 6) != (a >> 6)) || (na < a));
+      end
+      if (close) begin
+        e.kind  = (mask != 0) ? WL_WRITE : WL_NULL;
+        e.first = (emitted == 0);
+        e.last  = (n == b.len);
+        e.resp  = AXI_RESP_OKAY;
+        e.mask  = mask;
+        e.data  = data;
+        e.lpar  = lpar;
+        e.laddr = 34'(translate(a, w) >> 6);
+        e.apar  = par_addr({e.laddr, 6'd0});
+        exp_wl.push_back(e);
+        emitted++;
+        mask = '0;
+        data = '0;
+        lpar = '1;
+      end
+    end
+  endtask
+
+  // Strobe patterns: 0 full lanes, 1 random subset, 2 zero from beat zero_from on
+  task automatic write_burst(input ax_t b, input int strb_mode, input int zero_from,
+                             input int bad_beat);
+    wbeat_t beats[$];
+    for (int n = 0; n <= b.len; n++) begin
+      wbeat_t beat;
+      bit [StrbW-1:0] lanes;
+      lanes = beat_lanes(b, n);
+      for (int k = 0; k < DataW / 32; k++) beat.data[32*k+:32] = $urandom;
+      case (strb_mode)
+        0: beat.strb = lanes;
+        1: beat.strb = lanes & StrbW'({$urandom, $urandom});
+        default: beat.strb = (n >= zero_from) ? '0 : lanes;
+      endcase
+      beat.last = (n == b.len);
+      beat.flip = (n == bad_beat);
+      beats.push_back(beat);
+    end
+    expect_write(b, beats, bad_beat);
+    aw_q.push_back(b);
+    foreach (beats[i]) w_q.push_back(beats[i]);
+  endtask
+
+  // Expected pieces of a read burst
+  task automatic read_burst(input ax_t b);
+    bit addr_bad, ctl_bad, shape_bad;
+    int w;
+    ckb_rline_t e;
+    bit [39:0] a, na, x;
+    int count;
+    bit [39:0] first_addr;
+    addr_bad = (b.flip[4:0] != 0) || b.flip[8] || b.flip[9];
+    ctl_bad = b.flip[5] || b.flip[6] || b.flip[7];
+    shape_bad = (b.burst == 3) || (b.size > BusLog2) ||
+        (b.burst == 2 && !(b.len inside {1, 3, 7, 15})) ||
+        (b.burst == 2 && (b.addr % (1 << b.size)) != 0);
+    w = win_match(b.addr);
+    x = translate(b.addr, w);
+    ar_q.push_back(b);
+    if (ctl_bad) begin
+      exp_fault[FC_AR_CTL_PAR]++;
+      return;
+    end
+    if (addr_bad) exp_fault[FC_AR_ADDR_PAR]++;
+    else if (w < 0) exp_fault[FC_WIN_MISS]++;
+    e = '0;
+    e.port = PortW'(PortIdx);
+    e.id = AxiIdW'(b.id);
+    e.size = b.size > BusLog2 ? 3'(BusLog2) : b.size;
+    e.fixed = (b.burst == 0);
+    if (addr_bad || w < 0 || shape_bad || safe) begin
+      e.err = 1;
+      e.resp = (w < 0 && !safe) ? AXI_RESP_DECERR : AXI_RESP_SLVERR;
+      e.laddr = 34'(x >> 6);
+      e.apar = par_addr({e.laddr, 6'd0});
+      e.offset = x[5:0];
+      for (int left = b.len + 1; left > 0; left -= 64) begin
+        e.first  = (left == b.len + 1);
+        e.last   = (left <= 64);
+        e.nbeats = 7'(left > 64 ? 64 : left);
+        exp_rl.push_back(e);
+      end
+      return;
+    end
+    count = 0;
+    for (int n = 0; n <= b.len; n++) begin
+      bit close;
+      a = beat_addr(b.addr, b.len, b.size, b.burst, n);
+      if (count == 0) first_addr = a;
+      count++;
+      if (n == b.len) begin
+        close = 1;
+      end else begin
+        na = beat_addr(b.addr, b.len, b.size, b.burst, n + 1);
+        close = (b.burst == 0) ? (count == 64) : (((na >> 6) != (a >> 6)) || (na < a));
+      end
+      if (close) begin
+        e.first  = (n + 1 == count);
+        e.last   = (n == b.len);
+        e.laddr  = 34'(translate(first_addr, w) >> 6);
+        e.apar   = par_addr({e.laddr, 6'd0});
+        e.offset = first_addr[5:0];
+        e.nbeats = 7'(count);
+        exp_rl.push_back(e);
+        count = 0;
+      end
+    end
+  endtask
+
+  // DRIVERS
+  task automatic drive_aw();
+    ax_t b;
+    forever begin
+      @(negedge clk);
+      if (awvalid && awready_q) awvalid = 0;
+      if (!awvalid && aw_q.size() > 0 && ($urandom % 100) < 80) begin
+        b = aw_q.pop_front();
+        awvalid = 1;
+        awid = b.id;
+        awaddr = b.addr;
+        awlen = b.len;
+        awsize = b.size;
+        awburst = b.burst;
+        awlock = 0;
+        awcache = 4'h3;
+        awqos = 0;
+        awprot = 3'h2;
+        awaddr_par = par_addr(b.addr) ^ b.flip[4:0];
+        awctl_par = {par8({5'd0, 3'h2}), par8({4'h3, 4'h0}), par8({2'd0, 1'b0, b.size, b.burst}),
+                     par8(b.len), par8(8'(b.id))} ^ b.flip[9:5];
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    awready_q <= awvalid && awready;
+    wready_q  <= wvalid && wready;
+    arready_q <= arvalid && arready;
+  end
+
+  task automatic drive_w();
+    wbeat_t beat;
+    forever begin
+      @(negedge clk);
+      if (wvalid && wready_q) wvalid = 0;
+      if (!wvalid && w_q.size() > 0 && ($urandom % 100) < 85) begin
+        beat   = w_q.pop_front();
+        wvalid = 1;
+        wdata  = beat.data;
+        wstrb  = beat.strb;
+        wlast  = beat.last;
+        for (int i = 0; i < StrbW; i++) wdata_par[i] = par8(beat.data[8*i+:8]);
+        for (int j = 0; j < StrbW / 8; j++) wstrb_par[j] = par8(beat.strb[8*j+:8]);
+        wlast_par = par8({7'd0, beat.last});
+        if (beat.flip) wdata_par[3] = !wdata_par[3];
+      end
+    end
+  endtask
+
+  task automatic drive_ar();
+    ax_t b;
+    forever begin
+      @(negedge clk);
+      if (arvalid && arready_q) arvalid = 0;
+      if (!arvalid && ar_q.size() > 0 && ($urandom % 100) < 80) begin
+        b = ar_q.pop_front();
+        arvalid = 1;
+        arid = b.id;
+        araddr = b.addr;
+        arlen = b.len;
+        arsize = b.size;
+        arburst = b.burst;
+        arlock = 0;
+        arcache = 4'h3;
+        arqos = 0;
+        arprot = 3'h2;
+        araddr_par = par_addr(b.addr) ^ b.flip[4:0];
+        arctl_par = {par8({5'd0, 3'h2}), par8({4'h3, 4'h0}), par8({2'd0, 1'b0, b.size, b.burst}),
+                     par8(b.len), par8(8'(b.id))} ^ b.flip[9:5];
+      end
+    end
+  endtask
+
+  // Engine side of B: one response per burst whose last entry was taken
+  task automatic drive_b();
+    logic shown;
+    shown = 0;
+    forever begin
+      @(negedge clk);
+      if (b_valid && b_ready_q) b_valid = 0;
+      if (!b_valid && b_drive_q.size() > 0 && ($urandom % 100) < 70) begin
+        b_t b;
+        b = b_drive_q.pop_front();
+        b_valid = 1;
+        b_id = 6'(b.id);
+        b_resp = ckb_resp_e'(b.resp);
+      end
+    end
+  endtask
+
+  task automatic drive_r();
+    forever begin
+      @(negedge clk);
+      if (r_valid && r_ready_q) r_valid = 0;
+      if (!r_valid && r_drive_q.size() > 0 && ($urandom % 100) < 80) begin
+        r_t r;
+        r = r_drive_q.pop_front();
+        r_valid = 1;
+        r_id = 6'(r.id);
+        r_data = r.row;
+        r_par = r.row_par;
+        r_resp = ckb_resp_e'(r.resp);
+        r_last = r.last;
+        r_upper = r.upper;
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    b_ready_q <= b_valid && b_ready;
+    r_ready_q <= r_valid && r_ready;
+  end
+
+  // MONITORS
+  always @(negedge clk) begin
+    wline_ready <= ($urandom % 100) < ready_pct;
+    rline_ready <= ($urandom % 100) < ready_pct;
+    bready <= ($urandom % 100) < ready_pct;
+    rready <= ($urandom % 100) < ready_pct;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && wline_valid && wline_ready) begin
+      wl_seen++;
+      if (exp_wl.size() == 0) begin
+        $error("unexpected write entry %p", wline);
+        errors++;
+      end else begin
+        ckb_wline_t e;
+        e = exp_wl.pop_front();
+        if (wline !== e) begin
+          $error("write entry mismatch\n  seen %p\n  want %p", wline, e);
+          errors++;
+        end
+      end
+      if (wline.last) begin
+        b_drive_q.push_back('{id: IdW'(wline.id), resp: wline.resp});
+        b_exp_q.push_back('{id: IdW'(wline.id), resp: wline.resp});
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && rline_valid && rline_ready) begin
+      rl_seen++;
+      if (exp_rl.size() == 0) begin
+        $error("unexpected read piece %p", rline);
+        errors++;
+      end else begin
+        ckb_rline_t e;
+        e = exp_rl.pop_front();
+        if (rline !== e) begin
+          $error("read piece mismatch\n  seen %p\n  want %p", rline, e);
+          errors++;
+        end
+      end
+      for (int k = 0; k < rline.nbeats; k++) begin
+        r_t r;
+        for (int i = 0; i < 8; i++) r.row[32*i+:32] = $urandom;
+        for (int i = 0; i < 32; i++) r.row_par[i] = par8(r.row[8*i+:8]) ^ (($urandom % 16) == 0);
+        r.id = IdW'(rline.id);
+        r.upper = $urandom % 2;
+        r.resp = rline.err ? rline.resp : 2'd0;
+        r.last = rline.last && (k == rline.nbeats - 1);
+        r_drive_q.push_back(r);
+        r_exp_q.push_back(r);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && bvalid && bready) begin
+      b_t e;
+      b_seen++;
+      if (b_exp_q.size() == 0) begin
+        $error("unexpected B");
+        errors++;
+      end else begin
+        e = b_exp_q.pop_front();
+        if (bid !== e.id || bresp !== e.resp || bpar !== {par8(
+                {6'd0, e.resp}
+            ), par8(
+                8'(e.id)
+            )}) begin
+          $error("B mismatch: seen id %0h resp %0d par %b, want id %0h resp %0d", bid, bresp, bpar,
+                 e.id, e.resp);
+          errors++;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && rvalid && rready) begin
+      r_t e;
+      bit [DataW-1:0] want_data;
+      bit [StrbW-1:0] want_par;
+      r_seen++;
+      if (r_exp_q.size() == 0) begin
+        $error("unexpected R");
+        errors++;
+      end else begin
+        e = r_exp_q.pop_front();
+        want_data = (DataW == 256) ? DataW'(e.row) : (e.upper ? e.row[255-:DataW] : DataW'(e.row));
+        want_par = (DataW == 256) ? StrbW'(e.row_par) :
+            (e.upper ? e.row_par[31-:StrbW] : StrbW'(e.row_par));
+        if (rid !== e.id || rresp !== e.resp || rlast !== e.last || rdata !== want_data ||
+            rdata_par !== want_par ||
+            rctl_par !== {par8(
+                {5'd0, e.last, e.resp}
+            ), par8(
+                8'(e.id)
+            )}) begin
+          $error("R mismatch: seen id %0h resp %0d last %0d par %b", rid, rresp, rlast, rctl_par);
+          errors++;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int k = 0; k < 4; k++) begin
+        if (fault[k].valid) begin
+          seen_fault[fault[k].code]++;
+          if (fault[k].index != 8'(PortIdx)) begin
+            $error("fault index %0d", fault[k].index);
+            errors++;
+          end
+        end
+      end
+      if (inj_fire) inj_fires++;
+    end
+  end
+
+  // TEST STEPS
+  task automatic wait_idle();
+    int guard;
+    guard = 0;
+    do begin
+      @(posedge clk);
+      guard++;
+    end while ((aw_q.size() || w_q.size() || ar_q.size() || exp_wl.size() || exp_rl.size() ||
+                b_exp_q.size() || r_exp_q.size() || !idle || awvalid || wvalid || arvalid) &&
+               guard < 200000);
+    repeat (4) @(posedge clk);
+    if (!idle || exp_wl.size() || exp_rl.size() || b_exp_q.size() || r_exp_q.size()) begin
+      $error("not idle: idle %0d wl %0d rl %0d b %0d r %0d", idle, exp_wl.size(), exp_rl.size(),
+             b_exp_q.size(), r_exp_q.size());
+      errors++;
+    end
+  endtask
+
+  task automatic check_faults(input string step);
+    for (int c = 0; c < 32; c++) begin
+      if (exp_fault[c] != seen_fault[c]) begin
+        $error("%s: fault code %0d seen %0d times, want %0d", step, c, seen_fault[c], exp_fault[c]);
+        errors++;
+      end
+      exp_fault[c]  = 0;
+      seen_fault[c] = 0;
+    end
+  endtask
+
+  function automatic ax_t mk(input int id, input bit [39:0] addr, input int len, input int size,
+                             input int burst);
+    ax_t b;
+    b.id = IdW'(id);
+    b.addr = addr;
+    b.len = 8'(len);
+    b.size = 3'(size);
+    b.burst = 2'(burst);
+    b.flip = '0;
+    return b;
+  endfunction
+
+  task automatic both(input ax_t b, input int strb_mode);
+    write_burst(b, strb_mode, 0, -1);
+    read_burst(b);
+  endtask
+
+  initial begin
+    ax_t b;
+    done_o = 0;
+    for (int c = 0; c < 32; c++) begin
+      exp_fault[c]  = 0;
+      seen_fault[c] = 0;
+    end
+    awvalid = 0;
+    wvalid = 0;
+    arvalid = 0;
+    b_valid = 0;
+    r_valid = 0;
+    inj = '0;
+    cfg = '0;
+    accept_en = 1;
+    safe = 0;
+    win[0] = '{en: 1, size_log2: 40, base: 0, target: 0};
+    for (int w = 1; w < 4; w++) win[w] = '{en: 0, size_log2: 12, base: 0, target: 0};
+    apply_windows();
+    repeat (3) @(posedge clk);
+    rst_n = 1;
+    fork
+      drive_aw();
+      drive_w();
+      drive_ar();
+      drive_b();
+      drive_r();
+    join_none
+
+    // Full-line INCR
+    for (int i = 0; i < 8; i++) begin
+      both(mk(i, 40'h12_3456_0000 + 40'(i * 64), Parts - 1, BusLog2, 1), 0);
+    end
+    both(mk(5, 40'h00_0000_1000, 4 * Parts - 1, BusLog2, 1), 0);
+    wait_idle();
+    check_faults("full lines");
+
+    $display("%m: %0d write entries, %0d read pieces, %0d B, %0d R, %0d errors", wl_seen, rl_seen,
+             b_seen, r_seen, errors);
+    done_o = 1;
+  end
+
+endmodule

@@ -1,0 +1,154 @@
+// R egress slice: half-row select, header parity and its egress check.
+module ckb_fe_r
+  import ckb_pkg::*;
+  import ckb_fe_pkg::*;
+#(
+    parameter int unsigned DataW = 256,
+    parameter int unsigned IdW = 6,
+    parameter int unsigned PortIdx = 0,
+    localparam int unsigned StrbW = DataW / 8
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // FROM THE READ ENGINE
+    input  logic                      r_valid_i,
+    output logic                      r_ready_o,
+    /* verilator lint_off UNUSEDSIGNAL */  // a narrow port uses the low ID bits
+    input  logic      [   AxiIdW-1:0] r_id_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic      [    HalfW-1:0] r_data_i,
+    input  logic      [HalfBytes-1:0] r_par_i,
+    input  ckb_resp_e                 r_resp_i,
+    input  logic                      r_last_i,
+    input  logic                      r_upper_i,
+
+    // PINS
+    output logic             rvalid_o,
+    input  logic             rready_i,
+    output logic [  IdW-1:0] rid_o,
+    output logic [DataW-1:0] rdata_o,
+    output logic [      1:0] rresp_o,
+    output logic             rlast_o,
+    output logic [StrbW-1:0] rdata_par_o,
+    output logic [      1:0] rctl_par_o,
+
+    // SAFETY
+    output ckb_fault_t fault_o,
+    input  ckb_inj_t   inj_i,
+    output logic       inj_fire_o
+);
+
+  localparam int unsigned HdrW = 2 + 1 + 2 + IdW;
+
+  typedef struct packed {
+    logic [1:0] par;
+    logic last;
+    logic [1:0] resp;
+    logic [IdW-1:0] id;
+  } hdr_t;
+
+  typedef struct packed {
+    hdr_t hdr;
+    logic [StrbW-1:0] par;
+    logic [DataW-1:0] data;
+  } beat_t;
+
+  logic run_q;
+  logic slice_ready;
+  hdr_t hdr, hdr_flip;
+  beat_t in_beat, pin_beat;
+  logic inj_hit, inj_fired_q;
+  logic hdr_bad;
+  ckb_fault_t fault_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  // PARITY AND INJECTION
+  assign hdr.id = IdW'(r_id_i);
+  assign hdr.resp = r_resp_i;
+  assign hdr.last = r_last_i;
+  assign hdr.par = {odd_par8({5'b0, r_last_i, r_resp_i}), odd_par8(8'(hdr.id))};
+
+  assign inj_hit = inj_i.armed && (inj_i.point == INJ_R) && !inj_fired_q;
+  assign hdr_flip = inj_hit ? (hdr ^ (HdrW'(1) << inj_i.bit_idx)) : hdr;
+  assign inj_fire_o = inj_hit && r_valid_i && r_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inj_fired_q <= 1'b0;
+    end else if (!inj_i.armed) begin
+      inj_fired_q <= 1'b0;
+    end else if (inj_fire_o) begin
+      inj_fired_q <= 1'b1;
+    end
+  end
+
+  // HALF-ROW SELECT
+  if (DataW == HalfW) begin : g_full_row
+    // A full-width port takes the whole row
+    logic unused_upper;
+    assign unused_upper = r_upper_i;
+    assign in_beat = '{hdr: hdr_flip, par: r_par_i, data: r_data_i};
+  end else begin : g_half_row
+    assign in_beat = '{
+            hdr: hdr_flip,
+            par: r_upper_i ? r_par_i[HalfBytes-1-:StrbW] : r_par_i[StrbW-1:0],
+            data: r_upper_i ? r_data_i[HalfW-1-:DataW] : r_data_i[DataW-1:0]
+        };
+  end
+
+  // OUTPUT SLICE
+  ckb_skid #(
+      .Width($bits(beat_t))
+  ) u_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (r_valid_i && r_ready_o),
+      .in_ready_o (slice_ready),
+      .in_data_i  (in_beat),
+      .out_valid_o(rvalid_o),
+      .out_ready_i(rready_i),
+      .out_data_o (pin_beat)
+  );
+
+  assign r_ready_o = slice_ready && run_q;
+  assign rid_o = pin_beat.hdr.id;
+  assign rresp_o = pin_beat.hdr.resp;
+  assign rlast_o = pin_beat.hdr.last;
+  assign rctl_par_o = pin_beat.hdr.par;
+  assign rdata_o = pin_beat.data;
+  assign rdata_par_o = pin_beat.par;
+
+  // EGRESS CHECK
+  assign hdr_bad = par_bad(
+      8'(pin_beat.hdr.id), pin_beat.hdr.par[0]
+  ) || par_bad(
+      {5'b0, pin_beat.hdr.last, pin_beat.hdr.resp}, pin_beat.hdr.par[1]
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_q <= '0;
+    end else begin
+      fault_q <= '{
+          valid: rvalid_o && rready_i && hdr_bad,
+          code: FC_R_HDR_PAR,
+          index: 8'(PortIdx)
+      };
+    end
+  end
+
+  assign fault_o = fault_q;
+
+  `include "ckb_assert.svh"
+  `CKB_ASSERT_HANDSHAKE(a_r, rvalid_o, rready_i, pin_beat)
+  `CKB_ASSERT(a_no_ready_in_reset, !run_q |-> !r_ready_o)
+
+endmodule

@@ -1,0 +1,159 @@
+// Write burst walk: one line place per W beat, and the AW flow limits.
+module ckb_fe_wgen
+  import ckb_pkg::*;
+  import ckb_fe_pkg::*;
+#(
+    parameter int unsigned BusLog2 = 5
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // FLOW LIMITS AT ACCEPTANCE
+    input  logic                head_valid_i,
+    input  logic [ AxiLenW-1:0] head_len_i,
+    input  logic [LineCntW-1:0] head_pieces_m1_i,
+    output logic                room_o,
+    input  logic                accept_i,
+    input  logic                beat_taken_i,      // a W beat left the slice
+    input  logic                close_taken_i,     // and it closed a line piece
+    output logic                lines_idle_o,      // no line or beat owed
+
+    // CHECKED AW
+    input  logic       aw_valid_i,
+    output logic       aw_ready_o,
+    input  ckb_fe_ax_t aw_i,
+
+    // BEAT PLACES
+    output logic         beat_valid_o,
+    input  logic         beat_ready_i,
+    output ckb_fe_beat_t beat_o
+);
+
+  logic [LineCntW-1:0] lines_q;
+  logic [WBeatCntW-1:0] wbeats_q;
+  logic [WBeatCntW-1:0] owed_after;
+
+  logic active_q;
+  logic [PageOffW-1:0] cur_q, wmask_q;
+  logic [AxiLenW-1:0] rem_q;
+  logic [2:0] size_q;
+  ckb_burst_e burst_q;
+  ckb_fe_act_e act_q;
+  ckb_resp_e resp_q;
+  logic [AxiIdW-1:0] id_q;
+  logic [WinBaseW-1:0] page_q;
+  logic [AddrBytes-1:0] pbase_q;  // address parity with bits 11:6 taken out
+
+  logic slot_ready;
+  logic emit, last, load;
+  logic [PageOffW-1:0] step, next_lin, next_wrap, next;
+  logic wrapped, close;
+  ckb_fe_beat_t beat;
+
+  // FLOW COUNTERS
+  assign owed_after = wbeats_q + WBeatCntW'(head_len_i);
+  assign room_o = head_valid_i && (lines_q < LineCntW'(WaitLinesMax)) &&
+      (owed_after < WBeatCntW'(FlowBeatMax));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lines_q  <= '0;
+      wbeats_q <= '0;
+    end else begin
+      lines_q <= lines_q + (accept_i ? head_pieces_m1_i + 1'b1 : '0) - LineCntW'(close_taken_i);
+      wbeats_q <= wbeats_q + (accept_i ? WBeatCntW'(head_len_i) + 1'b1 : '0) -
+          WBeatCntW'(beat_taken_i);
+    end
+  end
+
+  assign lines_idle_o = (lines_q == '0) && (wbeats_q == '0);
+
+  // WALK
+  assign emit = active_q && slot_ready;
+  assign last = (rem_q == '0);
+  assign load = aw_valid_i && aw_ready_o;
+  assign aw_ready_o = !active_q || (emit && last);
+
+  assign step = PageOffW'(1) << size_q;
+  assign next_lin = cur_q + step;
+  assign next_wrap = (cur_q & ~wmask_q) | (next_lin & wmask_q);
+  assign wrapped = (next_lin & wmask_q) == '0;
+
+  always_comb begin
+    unique case (burst_q)
+      AXI_BURST_FIXED: next = cur_q;
+      AXI_BURST_WRAP: next = next_wrap;
+      default: next = next_lin;
+    endcase
+  end
+
+  assign close = last || ((burst_q != AXI_BURST_FIXED) &&
+      ((next[PageOffW-1:LineOffW] != cur_q[PageOffW-1:LineOffW]) ||
+       ((burst_q == AXI_BURST_WRAP) && wrapped)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else if (load) begin
+      active_q <= 1'b1;
+    end else if (emit && last) begin
+      active_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      cur_q <= aw_i.addr[PageOffW-1:0] & ~size_mask(aw_i.size);
+      wmask_q <= wrap_mask(aw_i.size, aw_i.len);
+      rem_q <= aw_i.len;
+      size_q <= aw_i.size;
+      burst_q <= aw_i.burst;
+      act_q <= aw_i.act;
+      resp_q <= aw_i.resp;
+      id_q <= aw_i.id;
+      page_q <= aw_i.addr[AddrW-1:PageOffW];
+      pbase_q <= {
+        aw_i.apar[AddrBytes-1:2],
+        aw_i.apar[1] ^ (^aw_i.addr[11:8]),
+        aw_i.apar[0] ^ (^aw_i.addr[7:0])
+      };
+    end else if (emit) begin
+      cur_q <= next;
+      rem_q <= rem_q - 1'b1;
+    end
+  end
+
+  // BEAT PLACE
+  always_comb begin
+    beat = '{
+        act: act_q,
+        resp: resp_q,
+        id: id_q,
+        laddr: {page_q, cur_q[PageOffW-1:LineOffW]},
+        apar: {pbase_q[AddrBytes-1:2], pbase_q[1] ^ (^cur_q[11:8]), pbase_q[0] ^ (^cur_q[7:6])},
+        part: 2'(cur_q[LineOffW-1:0] >> BusLog2),
+        close: close,
+        last: last
+    };
+  end
+
+  ckb_skid #(
+      .Width($bits(ckb_fe_beat_t))
+  ) u_beat_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (emit),
+      .in_ready_o (slot_ready),
+      .in_data_i  (beat),
+      .out_valid_o(beat_valid_o),
+      .out_ready_i(beat_ready_i),
+      .out_data_o (beat_o)
+  );
+
+  `include "ckb_assert.svh"
+  `CKB_ASSERT(a_lines_no_underflow, close_taken_i |-> (lines_q != '0) || accept_i)
+  `CKB_ASSERT(a_beats_no_underflow, beat_taken_i |-> (wbeats_q != '0) || accept_i)
+  `CKB_ASSERT(a_beats_limit, wbeats_q <= WBeatCntW'(FlowBeatMax))
+  `CKB_ASSERT(a_accept_has_room, accept_i |-> room_o)
+
+endmodule

@@ -1,0 +1,249 @@
+// W ingress and line assembly under strobes, one beat per cycle.
+module ckb_fe_wline
+  import ckb_pkg::*;
+  import ckb_fe_pkg::*;
+#(
+    parameter  int unsigned DataW   = 256,
+    parameter  int unsigned PortIdx = 0,
+    localparam int unsigned StrbW   = DataW / 8
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // PINS
+    input  logic               wvalid_i,
+    output logic               wready_o,
+    input  logic [  DataW-1:0] wdata_i,
+    input  logic [  StrbW-1:0] wstrb_i,
+    input  logic               wlast_i,
+    input  logic [  StrbW-1:0] wdata_par_i,
+    input  logic [StrbW/8-1:0] wstrb_par_i,
+    input  logic               wlast_par_i,
+
+    // BEAT PLACES
+    input  logic         beat_valid_i,
+    output logic         beat_ready_o,
+    input  ckb_fe_beat_t beat_i,
+    output logic         beat_taken_o,
+    output logic         close_taken_o,
+
+    // LINES
+    output logic       wline_valid_o,
+    input  logic       wline_ready_i,
+    output ckb_wline_t wline_o,
+    output logic       busy_o,
+
+    // SAFETY
+    output ckb_fault_t fault_o,
+    input  ckb_inj_t   inj_i,
+    output logic       inj_fire_o
+);
+
+  localparam int unsigned XferW = 1 + StrbW / 8 + StrbW + 1 + StrbW + DataW;
+
+  typedef struct packed {
+    logic last_par;
+    logic [StrbW/8-1:0] strb_par;
+    logic [StrbW-1:0] data_par;
+    logic last;
+    logic [StrbW-1:0] strb;
+    logic [DataW-1:0] data;
+  } xfer_t;
+
+  typedef struct packed {
+    logic [StrbW-1:0] data_par;
+    logic [StrbW-1:0] strb;
+    logic [DataW-1:0] data;
+  } beat_t;
+
+  logic run_q;
+  logic slice_ready;
+  logic head_valid;
+  xfer_t head_raw, head;
+  logic inj_hit, inj_fired_q;
+  logic take;
+
+  logic [StrbW-1:0] data_bad;
+  logic [StrbW/8-1:0] strb_bad;
+  logic head_bad;
+
+  logic beat_valid_q;
+  logic beat_bad_q;
+  beat_t beat_q;
+  ckb_fe_beat_t place_q;
+  logic beat_done;
+
+  logic [LineBytes-1:0] mask_q;
+  logic [LineBytes-1:0] lpar_q;
+  logic [LineW-1:0] data_q;
+  logic [LineBytes-1:0] hit, mask_m, lpar_m;
+  logic [LineW-1:0] data_m;
+  logic sent_q, bad_q, bad_now;
+
+  logic emit;
+  ckb_wline_t entry;
+  logic out_ready;
+  ckb_fault_t fault_q;
+
+  // PIN SLICE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  assign wready_o = slice_ready && run_q;
+
+  ckb_skid #(
+      .Width(XferW)
+  ) u_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (wvalid_i && wready_o),
+      .in_ready_o (slice_ready),
+      .in_data_i  ({wlast_par_i, wstrb_par_i, wdata_par_i, wlast_i, wstrb_i, wdata_i}),
+      .out_valid_o(head_valid),
+      .out_ready_i(take),
+      .out_data_o (head_raw)
+  );
+
+  // INJECTION
+  assign inj_hit = inj_i.armed && (inj_i.point == INJ_W) && !inj_fired_q;
+  assign head = inj_hit ? (head_raw ^ (XferW'(1) << inj_i.bit_idx)) : head_raw;
+  assign inj_fire_o = inj_hit && take;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inj_fired_q <= 1'b0;
+    end else if (!inj_i.armed) begin
+      inj_fired_q <= 1'b0;
+    end else if (inj_fire_o) begin
+      inj_fired_q <= 1'b1;
+    end
+  end
+
+  // PARITY CHECK
+  for (genvar i = 0; i < StrbW; i++) begin : g_data_chk
+    assign data_bad[i] = par_bad(head.data[8*i+:8], head.data_par[i]);
+  end
+  for (genvar j = 0; j < StrbW / 8; j++) begin : g_strb_chk
+    assign strb_bad[j] = par_bad(head.strb[8*j+:8], head.strb_par[j]);
+  end
+  assign head_bad = (|data_bad) || (|strb_bad) || par_bad(8'(head.last), head.last_par);
+
+  // A beat moves on only together with its place in the line
+  assign take = head_valid && beat_valid_i && (!beat_valid_q || beat_done);
+  assign beat_ready_o = take;
+  assign beat_taken_o = take;
+  assign close_taken_o = take && beat_i.close;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_valid_q <= 1'b0;
+      fault_q <= '0;
+    end else begin
+      if (take) begin
+        beat_valid_q <= 1'b1;
+      end else if (beat_done) begin
+        beat_valid_q <= 1'b0;
+      end
+      fault_q <= '{valid: take && head_bad, code: FC_W_PAR, index: 8'(PortIdx)};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      beat_q <= '{data_par: head.data_par, strb: head.strb, data: head.data};
+      beat_bad_q <= head_bad;
+      place_q <= beat_i;
+    end
+  end
+
+  assign fault_o = fault_q;
+
+  // MERGE
+  for (genvar i = 0; i < LineBytes; i++) begin : g_lane
+    assign hit[i] = (place_q.part == 2'(i / StrbW)) && beat_q.strb[i%StrbW];
+    assign mask_m[i] = mask_q[i] || hit[i];
+    assign lpar_m[i] = hit[i] ? !beat_q.data_par[i%StrbW] : lpar_q[i];
+    assign data_m[8*i+:8] = hit[i] ? beat_q.data[8*(i%StrbW)+:8] : data_q[8*i+:8];
+  end
+
+  assign bad_now = bad_q || beat_bad_q;
+
+  // ENTRY
+  always_comb begin
+    entry = '{
+        kind: (mask_m != '0) ? WL_WRITE : WL_NULL,
+        first: !sent_q,
+        last: place_q.last,
+        resp: AXI_RESP_OKAY,
+        port: PortW'(PortIdx),
+        id: place_q.id,
+        laddr: place_q.laddr,
+        apar: place_q.apar,
+        mask: mask_m,
+        lpar: lpar_m | ~mask_m,
+        data: '0
+    };
+    for (int unsigned i = 0; i < LineBytes; i++) begin
+      entry.data[8*i+:8] = mask_m[i] ? data_m[8*i+:8] : 8'h00;
+    end
+    emit = place_q.close;
+    if (place_q.act != ACT_DO || bad_now) begin
+      entry.kind = WL_DROP;
+      entry.resp = (place_q.act == ACT_DO) ? AXI_RESP_SLVERR : place_q.resp;
+      entry.last = 1'b1;
+      entry.mask = '0;
+      entry.lpar = '1;
+      entry.data = '0;
+      emit = place_q.last && (place_q.act != ACT_MUTE);
+    end
+  end
+
+  assign beat_done = beat_valid_q && (!emit || out_ready);
+
+  // LINE STATE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_q <= '0;
+      sent_q <= 1'b0;
+      bad_q  <= 1'b0;
+    end else if (beat_done) begin
+      mask_q <= place_q.close ? '0 : mask_m;
+      sent_q <= !place_q.last && (sent_q || emit);
+      bad_q  <= !place_q.last && bad_now;
+    end
+  end
+
+  // Lane data and parity need no reset because the mask qualifies them
+  always_ff @(posedge clk_i) begin
+    if (beat_done) begin
+      data_q <= data_m;
+      lpar_q <= lpar_m;
+    end
+  end
+
+  ckb_skid #(
+      .Width($bits(ckb_wline_t))
+  ) u_out_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (beat_valid_q && emit),
+      .in_ready_o (out_ready),
+      .in_data_i  (entry),
+      .out_valid_o(wline_valid_o),
+      .out_ready_i(wline_ready_i),
+      .out_data_o (wline_o)
+  );
+
+  assign busy_o = beat_valid_q || wline_valid_o || (mask_q != '0) || sent_q;
+
+  `include "ckb_assert.svh"
+  `CKB_ASSERT_HANDSHAKE(a_wline, wline_valid_o, wline_ready_i, wline_o)
+  `CKB_ASSERT(a_drop_is_last, wline_valid_o && (wline_o.kind == WL_DROP) |-> wline_o.last)
+  `CKB_ASSERT(a_line_lanes_clean, wline_valid_o |-> ((wline_o.lpar | wline_o.mask) == '1))
+
+endmodule
