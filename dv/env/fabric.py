@@ -44,6 +44,7 @@ class FabricLink:
         self.strict_four_phase = strict_four_phase
 
         self.up = False
+        self.reset_seen = False
         self.need_req_low = False
         self.down_since = 0
         self.reset_request = False
@@ -81,8 +82,18 @@ class FabricLink:
     # BRIDGE TO FABRIC
     def receive(self, now, pins):
         """pins: dict of sampled values (None where X); keys as in FabricAgent._sample."""
+        if pins["in_reset"] is None:
+            return
         if pins["in_reset"]:
-            self._check_quiet(now, pins)
+            # The first sample may still show the values from before the reset edge.
+            if self.reset_seen:
+                self._check_quiet(now, pins)
+            self.reset_seen = True
+            self.need_req_low = False
+            if self.up:
+                self._take_down(now, "bridge in reset")
+            return
+        self.reset_seen = False
         req = pins["link_req"]
         if req is None:
             self._error(now, "fab_link_req_o is X")
@@ -429,8 +440,9 @@ class FabricAgent:
             except ValueError:
                 return None
 
+        reset = read(self.rst_n)
         pins = {
-            "in_reset": read(self.rst_n) != 1,
+            "in_reset": None if reset is None else reset == 0,
             "link_req": read(self.out["fab_link_req_o"]),
             "req_valid": read(self.out["fab_req_valid_o"]),
             "dato_valid": read(self.out["fab_dato_valid_o"]),
