@@ -129,10 +129,10 @@ module ckb_ctrl
           settle_d = SettleW'(SettleCycles);
           flush_count_d = glb_cfg_i.flush_limit - 1'b1;
           force_d = (glb_cfg_i.flush_limit == '0);
-          if (apply_q == APPLY_BUSY) begin
-            apply_d = APPLY_ABORTED;
-          end else if (apply_i) begin
+          if (apply_i) begin
             apply_d = APPLY_REJECTED;
+          end else if (apply_q == APPLY_BUSY) begin
+            apply_d = APPLY_ABORTED;
           end
         end else begin
           if (copy) begin

@@ -380,6 +380,33 @@ module tb_ctrl;
     expect_true(active_cfg[2] == test_cfg(7), "transfer repeated after resume");
   endtask
 
+  task automatic apply_with_flush();
+    ckb_port_cfg_t saved;
+    saved = active_cfg[0];
+    write_shadow(0, test_cfg(8));
+    set_busy(0, 1'b1);
+    pulse(apply);
+    cycles(2);
+    expect_true(apply_status == APPLY_BUSY, "transfer running before apply with flush");
+    @(negedge clk);
+    apply = 1'b1;
+    flush = 1'b1;
+    @(negedge clk);
+    apply = 1'b0;
+    flush = 1'b0;
+    #1;
+    expect_true(apply_status == APPLY_REJECTED && state == STATE_FLUSH,
+                "apply in the cycle a flush starts is rejected");
+    set_busy(0, 1'b0);
+    wait_state(STATE_SAFE);
+    expect_true(active_cfg[0] == saved && shadow_written[0], "nothing copied");
+    pulse(resume);
+    cycles(1);
+    pulse(apply);
+    cycles(8);
+    expect_true(apply_status == APPLY_DONE && active_cfg[0] == test_cfg(8), "copied after resume");
+  endtask
+
   task automatic flush_limit();
     int count;
     glb_cfg.flush_limit = 16'd20;
@@ -465,6 +492,7 @@ module tb_ctrl;
     apply_busy();
     apply_in_flush();
     flush_in_apply();
+    apply_with_flush();
     flush_limit();
     expect_true(fault_pulses == 0, "no fault in normal sequences");
     forced_end_refuses_resume();
