@@ -44,6 +44,7 @@ class FabricLink:
         self.strict_four_phase = strict_four_phase
 
         self.up = False
+        self.down_reason = None
         self.reset_seen = False
         self.need_req_low = False
         self.down_since = 0
@@ -59,6 +60,7 @@ class FabricLink:
         self.counts = {name: 0 for name in ("req", "dato", "srsp", "snp", "rsp", "dati", "link_up", "link_down")}
         self.trace = []
         self.record = False
+        self.on_flit = []  # callbacks (cycle, channel, message) for every flit in either direction
 
     # HOOKS
     def inject_flip(self, channel, bit, match=None, beat=None):
@@ -198,7 +200,7 @@ class FabricLink:
         data_ok = self._parity_ok(now, "dato", data, dpar, HALF_BYTES, f"DAT out data txn={txn} beat={beat}")
         for problem in problems:
             self._error(now, f"DAT out txn={txn}: {problem}")
-        self._trace(now, "dato", f"txn={txn} beat={beat} err={int(err)}")
+        self._trace(now, "dato", (txn, beat, err))
         if header_ok:
             self.home.receive_beat(self.agent, txn, beat, err, data, now, poisoned=not data_ok)
         else:
@@ -295,7 +297,7 @@ class FabricLink:
             )
             self.avail["dati"] -= 1
             self.counts["dati"] += 1
-            self._trace(now, "dati", f"{msg} beat={beat}")
+            self._trace(now, "dati", (msg, beat))
         return drive
 
     def _flip(self, now, channel, msg, beat, vector):
@@ -321,7 +323,7 @@ class FabricLink:
         self.avail = dict.fromkeys(self.avail, 0)
         self.dati_beats.clear()
         self.counts["link_up"] += 1
-        self._trace(now, "link", "up")
+        self._trace(now, "link", True)
 
     def _take_down(self, now, reason):
         self.up = False
@@ -332,12 +334,15 @@ class FabricLink:
         self.avail = dict.fromkeys(self.avail, 0)
         self.dati_beats.clear()
         self.counts["link_down"] += 1
-        self._trace(now, "link", f"down, {reason}")
+        self._trace(now, "link", False)
+        self.down_reason = reason
 
     def _error(self, now, text):
         self.errors.append(f"cycle {now}: {text}")
 
     def _trace(self, now, channel, what):
+        for callback in self.on_flit:
+            callback(now, channel, what)
         if self.record:
             self.trace.append((now, channel, str(what)))
 

@@ -190,8 +190,11 @@ class WriteCheckers:
                 self._error(cycle, f"B OKAY for {burst} but the home {piece.status} {piece}")
         return burst
 
-    def bridge_reset(self, cycle):
-        """The bridge was reset: open bursts are never answered and sequence numbers restart."""
+    def reset(self, cycle):
+        """The bridge was reset: bursts without B lose their order and visibility obligations.
+
+        Their lines may still be applied at most once. Sequence numbers restart.
+        """
         for queue in self.open_bursts.values():
             for burst in queue:
                 burst.abandoned = True

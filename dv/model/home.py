@@ -134,6 +134,8 @@ class HomeModel:
         self.stale = 0
         self.stats = {"grants": 0, "snoops": 0, "read_data": 0, "write_acks": 0, "releases": 0}
         self.failures = []  # (op, line or None, agent)
+        self.delays = []  # (op, line, agent, cycles)
+        self.deferred = []  # (cycle, agent, channel, msg) held back by delay_next
         self.trace = False
 
     # MEMORY
@@ -178,6 +180,7 @@ class HomeModel:
         return not (
             pend["txns"] or pend["snoops"] or pend["release"] or port.beats
             or any(port.inbound[name] for name in port.inbound)
+            or any(entry[1] == agent for entry in self.deferred)
             or any(port.outbox[name] for name in port.outbox)
         )
 
@@ -187,6 +190,19 @@ class HomeModel:
         if op not in (OP_GRANT, OP_WR_ACK, OP_RD_DATA):
             raise ValueError("fail_next takes OP_GRANT, OP_WR_ACK or OP_RD_DATA")
         self.failures.append((op, None if line is None else line_of(line), agent))
+
+    def delay_next(self, op, line, cycles, agent=BRIDGE):
+        """Hold the next grant or read data (op) to agent for line back by cycles more."""
+        if op not in (OP_GRANT, OP_RD_DATA):
+            raise ValueError("delay_next takes OP_GRANT or OP_RD_DATA")
+        self.delays.append((op, line_of(line), agent, cycles))
+
+    def _take_delay(self, op, line, agent):
+        for entry in self.delays:
+            if entry[:3] == (op, line, agent):
+                self.delays.remove(entry)
+                return entry[3]
+        return 0
 
     def _take_failure(self, op, line, agent):
         for entry in self.failures:
@@ -260,6 +276,7 @@ class HomeModel:
         port.beats.clear()
         for pool in POOLS:
             port.credit_due[pool].clear()
+        self.deferred = [entry for entry in self.deferred if entry[1] != agent]
 
         # Outstanding snoops count as RETURNED
         for tag, addr in list(port.snoops.items()):
@@ -288,6 +305,11 @@ class HomeModel:
     # CYCLE
     def tick(self, cycle):
         self.now = cycle
+        if self.deferred:
+            due = [entry for entry in self.deferred if entry[0] <= cycle]
+            self.deferred = [entry for entry in self.deferred if entry[0] > cycle]
+            for _, agent, channel, msg in due:
+                self._respond(agent, channel, msg)
         for agent, port in enumerate(self.ports):
             self._snoop_responses(agent, port, cycle)
             self._data_beats(agent, port, cycle)
@@ -483,13 +505,14 @@ class HomeModel:
             grant = Msg(OP_GRANT, txn=txn.msg.txn, addr=addr, err=err)
             if agent != BRIDGE:
                 grant.data = self.read_line(addr)
-            self._respond(agent, "rsp", grant)
+            self._respond(agent, "rsp", grant, self._take_delay(OP_GRANT, addr, agent))
             self.stats["grants"] += 1
         else:
             err = self._take_failure(OP_RD_DATA, addr, agent)
             if op == OP_RD_SHARED and not err:
                 line.sharers.add(agent)
-            self._respond(agent, "dati", Msg(OP_RD_DATA, txn=txn.msg.txn, addr=addr, err=err, data=self.read_line(addr)))
+            data = Msg(OP_RD_DATA, txn=txn.msg.txn, addr=addr, err=err, data=self.read_line(addr))
+            self._respond(agent, "dati", data, self._take_delay(OP_RD_DATA, addr, agent))
             self.stats["read_data"] += 1
         self._event(f"served {txn.msg} of agent {agent}")
         return True
@@ -504,7 +527,10 @@ class HomeModel:
         port.outbox["snp"].append((self.now + self.snoop_latency, Msg(OP_SNP_INV, txn=tag, addr=addr)))
         self.stats["snoops"] += 1
 
-    def _respond(self, agent, channel, msg):
+    def _respond(self, agent, channel, msg, delay=0):
+        if delay:
+            self.deferred.append((self.now + delay, agent, channel, msg))
+            return
         self.ports[agent].outbox[channel].append((self.now + self.from_latency, msg))
 
     # REPORTING

@@ -309,3 +309,13 @@ def test_fabric_link_handshake_credits_and_flits():
     assert any("bad parity" in error for error in link.errors)
     link.receive(201, dict(quiet, link_req=0))
     assert not link.up and home.owned_lines() == []
+
+
+def test_delayed_grant_lets_other_grants_pass():
+    home = HomeModel()
+    bridge = Bridge(home)
+    home.delay_next(OP_GRANT, LINE_A, 50)
+    bridge.get_own(LINE_A, txn=1)
+    bridge.get_own(LINE_B, txn=2)
+    run(home, [bridge], 0, 200)
+    assert [(when, msg.txn) for when, msg in bridge.got(OP_GRANT)] == [(60, 2), (110, 1)]
