@@ -202,11 +202,12 @@ module ckb_ctrl
   end
 
   // LINK RESTART
-  // A forced end may have lost a message the home waits on. Withdrawing the link request
-  // makes the home clear the bridge as owner and complete its snoops, so the request is
-  // dropped once the flush is over and raised again after the link has fallen.
+  // A forced end may have lost a message the home waits on, and a flush ended by force
+  // leaves parked trackers. Withdrawing the link request makes the home clear the bridge as
+  // owner and complete its snoops, so the request is dropped once the flush is over and
+  // raised again after the link has fallen.
   always_comb begin
-    forced_seen_d = forced_seen_q || forced_end_i;
+    forced_seen_d = forced_seen_q || forced_end_i || force_q;
     restart_d = restart_q;
     link_d = link_q;
     link_count_d = link_count_q;

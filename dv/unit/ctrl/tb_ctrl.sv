@@ -409,6 +409,7 @@ module tb_ctrl;
 
   task automatic flush_limit();
     int count;
+    int low_before;
     glb_cfg.flush_limit = 16'd20;
     wr_flush_done = 1'b0;
     pulse(flush);
@@ -423,11 +424,30 @@ module tb_ctrl;
     wr_flush_done = 1'b1;
     wait_state(STATE_SAFE);
     expect_true(flush_force && flush_active, "force and flush held in the safe state");
-    expect_true(link_en, "no link restart without a forced end");
+    low_before = link_low_cycles;
+    cycles(40);
+    expect_true(link_low_cycles - low_before >= 8, "link restarted after a forced flush end");
+    pulse(resume);
+    cycles(3);
+    expect_true(state == STATE_SAFE && flush_force, "resume refused after a forced flush end");
+    glb_cfg.flush_limit = 16'd1024;
+  endtask
+
+  task automatic flush_in_time();
+    int low_before;
+    wr_flush_done = 1'b0;
+    pulse(flush);
+    cycles(30);
+    @(negedge clk);
+    wr_flush_done = 1'b1;
+    low_before = link_low_cycles;
+    wait_state(STATE_SAFE);
+    cycles(20);
+    expect_true(!flush_force && link_low_cycles == low_before,
+                "no force and no link restart for a flush within its limit");
     pulse(resume);
     cycles(1);
-    expect_true(state == STATE_RUN && !flush_force, "force cleared by resume");
-    glb_cfg.flush_limit = 16'd1024;
+    expect_true(state == STATE_RUN && !flush_active, "resume after a flush within its limit");
   endtask
 
   task automatic forced_end_refuses_resume();
@@ -493,8 +513,10 @@ module tb_ctrl;
     apply_in_flush();
     flush_in_apply();
     apply_with_flush();
-    flush_limit();
+    flush_in_time();
     expect_true(fault_pulses == 0, "no fault in normal sequences");
+    flush_limit();
+    do_reset();
     forced_end_refuses_resume();
     do_reset();
     check_reset_state();
