@@ -159,6 +159,10 @@ module fe_bench
       .inj_fire_o   (inj_fire)
   );
 
+  int wrap_lens[4] = '{1, 3, 7, 15};
+  logic hold_w = 0;
+  int accepts = 0;
+  logic w_inj_next = 0;
   logic awready_q, wready_q, arready_q;
   logic b_ready_q, r_ready_q;
 
@@ -236,6 +240,7 @@ module fe_bench
     bit [2:0] size;
     bit [1:0] burst;
     bit [9:0] flip;  // parity bits to flip: [4:0] address, [9:5] control
+    bit [39:0] pin_xor;  // address bits the armed injection flips back inside
   } ax_t;
 
   typedef struct {
@@ -243,6 +248,7 @@ module fe_bench
     bit [StrbW-1:0] strb;
     bit last;
     bit flip;  // corrupt one data parity bit
+    bit inj;  // the armed injection flips data bit 5 back inside
   } wbeat_t;
 
   typedef struct {
@@ -270,6 +276,29 @@ module fe_bench
   int inj_fires = 0;
   int wl_seen = 0, rl_seen = 0, b_seen = 0, r_seen = 0;
   int ready_pct = 70;
+  int b_in_count = 0, b_out_count = 0, b_flip_at = -1;
+  int r_in_count = 0, r_out_count = 0, r_flip_at = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && b_valid && b_ready) begin
+      if (inj_fire && inj.point == INJ_B) b_flip_at = b_in_count;
+      b_in_count++;
+    end
+    if (rst_n && r_valid && r_ready) begin
+      if (inj_fire && inj.point == INJ_R) r_flip_at = r_in_count;
+      r_in_count++;
+    end
+  end
+
+  // Last beat address as the front end walks a burst it does not perform
+  function automatic bit [39:0] walk_last(input bit [39:0] start, input ax_t b);
+    int size, burst;
+    size  = b.size > BusLog2 ? BusLog2 : b.size;
+    burst = b.burst;
+    if (burst == 3 || (burst == 2 && !(b.len inside {1, 3, 7, 15}))) burst = 1;
+    if (burst == 2) start = (start >> size) << size;
+    return {start[39:12], 12'(beat_addr({28'd0, start[11:0]}, b.len, size, burst, b.len))};
+  endfunction
 
   // Valid byte lanes of beat n
   function automatic bit [StrbW-1:0] beat_lanes(input ax_t b, input int n);
@@ -308,6 +337,7 @@ module fe_bench
     e.id = AxiIdW'(b.id);
     if (ctl_bad) begin
       exp_fault[FC_AW_CTL_PAR]++;
+      if (bad_beat >= 0) exp_fault[FC_W_PAR]++;
       return;
     end
     if (addr_bad) exp_fault[FC_AW_ADDR_PAR]++;
@@ -318,8 +348,8 @@ module fe_bench
       e.last  = 1;
       e.resp  = (w < 0 && !safe) ? AXI_RESP_DECERR : AXI_RESP_SLVERR;
       e.lpar  = '1;
-      e.laddr = 34'(beat_addr(x, b.len, b.size, b.burst, b.len) >> 6);
-      e.apar  = par_addr({e.laddr, 6'd0});
+      e.laddr = 34'(walk_last(x, b) >> 6);
+      e.apar  = par_addr({e.laddr, 6'd0}) ^ b.flip[4:0];
       exp_wl.push_back(e);
       if (bad_beat >= 0) exp_fault[FC_W_PAR]++;
       return;
@@ -339,7 +369,7 @@ module fe_bench
         e.mask  = '0;
         e.data  = '0;
         e.lpar  = '1;
-        e.laddr = 34'(translate(beat_addr(b.addr, b.len, b.size, b.burst, b.len), w) >> 6);
+        e.laddr = 34'(translate(walk_last(b.addr, b), w) >> 6);
         e.apar  = par_addr({e.laddr, 6'd0});
         exp_wl.push_back(e);
         return;
@@ -390,8 +420,10 @@ module fe_bench
       case (strb_mode)
         0: beat.strb = lanes;
         1: beat.strb = lanes & StrbW'({$urandom, $urandom});
-        default: beat.strb = (n >= zero_from) ? '0 : lanes;
+        2: beat.strb = (n >= zero_from) ? '0 : lanes;
+        default: beat.strb = (n < zero_from) ? '0 : lanes;
       endcase
+      beat.inj  = 0;
       beat.last = (n == b.len);
       beat.flip = (n == bad_beat);
       beats.push_back(beat);
@@ -432,7 +464,7 @@ module fe_bench
       e.err = 1;
       e.resp = (w < 0 && !safe) ? AXI_RESP_DECERR : AXI_RESP_SLVERR;
       e.laddr = 34'(x >> 6);
-      e.apar = par_addr({e.laddr, 6'd0});
+      e.apar = par_addr({e.laddr, 6'd0}) ^ b.flip[4:0];
       e.offset = x[5:0];
       for (int left = b.len + 1; left > 0; left -= 64) begin
         e.first  = (left == b.len + 1);
@@ -477,7 +509,7 @@ module fe_bench
         b = aw_q.pop_front();
         awvalid = 1;
         awid = b.id;
-        awaddr = b.addr;
+        awaddr = b.addr ^ b.pin_xor;
         awlen = b.len;
         awsize = b.size;
         awburst = b.burst;
@@ -485,7 +517,8 @@ module fe_bench
         awcache = 4'h3;
         awqos = 0;
         awprot = 3'h2;
-        awaddr_par = par_addr(b.addr) ^ b.flip[4:0];
+        awaddr_par = (b.pin_xor != 0) ? par_addr(b.addr ^ b.pin_xor) :
+            par_addr(b.addr) ^ b.flip[4:0];
         awctl_par = {par8({5'd0, 3'h2}), par8({4'h3, 4'h0}), par8({2'd0, 1'b0, b.size, b.burst}),
                      par8(b.len), par8(8'(b.id))} ^ b.flip[9:5];
       end
@@ -503,8 +536,13 @@ module fe_bench
     forever begin
       @(negedge clk);
       if (wvalid && wready_q) wvalid = 0;
-      if (!wvalid && w_q.size() > 0 && ($urandom % 100) < 85) begin
-        beat   = w_q.pop_front();
+      if (!wvalid && w_q.size() > 0 && !hold_w && ($urandom % 100) < 85) begin
+        beat = w_q.pop_front();
+        if (w_inj_next) begin
+          beat.inj   = 1;
+          beat.flip  = 0;
+          w_inj_next = 0;
+        end
         wvalid = 1;
         wdata  = beat.data;
         wstrb  = beat.strb;
@@ -513,6 +551,10 @@ module fe_bench
         for (int j = 0; j < StrbW / 8; j++) wstrb_par[j] = par8(beat.strb[8*j+:8]);
         wlast_par = par8({7'd0, beat.last});
         if (beat.flip) wdata_par[3] = !wdata_par[3];
+        if (beat.inj) begin
+          wdata[5] = !wdata[5];
+          wdata_par[0] = par8(wdata[7:0]);
+        end
       end
     end
   endtask
@@ -526,7 +568,7 @@ module fe_bench
         b = ar_q.pop_front();
         arvalid = 1;
         arid = b.id;
-        araddr = b.addr;
+        araddr = b.addr ^ b.pin_xor;
         arlen = b.len;
         arsize = b.size;
         arburst = b.burst;
@@ -534,7 +576,8 @@ module fe_bench
         arcache = 4'h3;
         arqos = 0;
         arprot = 3'h2;
-        araddr_par = par_addr(b.addr) ^ b.flip[4:0];
+        araddr_par = (b.pin_xor != 0) ? par_addr(b.addr ^ b.pin_xor) :
+            par_addr(b.addr) ^ b.flip[4:0];
         arctl_par = {par8({5'd0, 3'h2}), par8({4'h3, 4'h0}), par8({2'd0, 1'b0, b.size, b.burst}),
                      par8(b.len), par8(8'(b.id))} ^ b.flip[9:5];
       end
@@ -641,17 +684,30 @@ module fe_bench
   always @(posedge clk) begin
     if (rst_n && bvalid && bready) begin
       b_t e;
+      bit bpar_fix;
       b_seen++;
       if (b_exp_q.size() == 0) begin
         $error("unexpected B");
         errors++;
       end else begin
         e = b_exp_q.pop_front();
-        if (bid !== e.id || bresp !== e.resp || bpar !== {par8(
+        if (b_out_count == b_flip_at) begin
+          if (bid !== (e.id ^ 1) || bpar !== {par8({6'd0, e.resp}), par8(8'(e.id))}) begin
+            $error("B with injected flip: seen id %0h par %b", bid, bpar);
+            errors++;
+          end
+          e.id = bid;
+          exp_fault[FC_B_EGR_PAR]++;
+          bpar_fix = 1;
+        end else begin
+          bpar_fix = 0;
+        end
+        b_out_count++;
+        if (bresp !== e.resp || (!bpar_fix && (bid !== e.id || bpar !== {par8(
                 {6'd0, e.resp}
             ), par8(
                 8'(e.id)
-            )}) begin
+            )}))) begin
           $error("B mismatch: seen id %0h resp %0d par %b, want id %0h resp %0d", bid, bresp, bpar,
                  e.id, e.resp);
           errors++;
@@ -665,22 +721,39 @@ module fe_bench
       r_t e;
       bit [DataW-1:0] want_data;
       bit [StrbW-1:0] want_par;
+      bit rpar_fix;
       r_seen++;
       if (r_exp_q.size() == 0) begin
         $error("unexpected R");
         errors++;
       end else begin
         e = r_exp_q.pop_front();
+        if (r_out_count == r_flip_at) begin
+          if (rid !== (e.id ^ 1) || rctl_par !== {par8(
+                  {5'd0, e.last, e.resp}
+              ), par8(
+                  8'(e.id)
+              )}) begin
+            $error("R with injected flip: seen id %0h par %b", rid, rctl_par);
+            errors++;
+          end
+          e.id = rid;
+          exp_fault[FC_R_HDR_PAR]++;
+          rpar_fix = 1;
+        end else begin
+          rpar_fix = 0;
+        end
+        r_out_count++;
         want_data = (DataW == 256) ? DataW'(e.row) : (e.upper ? e.row[255-:DataW] : DataW'(e.row));
         want_par = (DataW == 256) ? StrbW'(e.row_par) :
             (e.upper ? e.row_par[31-:StrbW] : StrbW'(e.row_par));
         if (rid !== e.id || rresp !== e.resp || rlast !== e.last || rdata !== want_data ||
             rdata_par !== want_par ||
-            rctl_par !== {par8(
+            (!rpar_fix && rctl_par !== {par8(
                 {5'd0, e.last, e.resp}
             ), par8(
                 8'(e.id)
-            )}) begin
+            )})) begin
           $error("R mismatch: seen id %0h resp %0d last %0d par %b", rid, rresp, rlast, rctl_par);
           errors++;
         end
@@ -704,6 +777,47 @@ module fe_bench
   end
 
   // TEST STEPS
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_aw.accept_o) accepts++;
+  end
+
+  task automatic inject(input ckb_inj_point_e point, input int bit_idx);
+    @(negedge clk);
+    inj = '{armed: 1'b1, point: point, bit_idx: 9'(bit_idx)};
+    fork
+      begin
+        do @(posedge clk); while (!inj_fire);
+        @(negedge clk);
+        inj.armed = 1'b0;
+      end
+    join_none
+  endtask
+
+  // Legal random burst inside one page; mode 1 keeps it short
+  function automatic ax_t rand_burst(input int mode);
+    ax_t b;
+    int size, burst, len, room;
+    bit [39:0] page;
+    size = $urandom % (BusLog2 + 1);
+    burst = $urandom % 3;
+    page = {8'($urandom), 32'($urandom)} & 40'hFF_FFFF_F000;
+    b = mk($urandom % (1 << IdW), page, 0, size, burst);
+    b.addr[11:0] = 12'($urandom);
+    if (burst == 2) begin
+      len = wrap_lens[$urandom%4];
+      b.addr[11:0] = b.addr[11:0] & ~12'((1 << size) - 1);
+    end else if (burst == 0) begin
+      len = $urandom % 16;
+    end else begin
+      room = (4096 - ((b.addr[11:0] >> size) << size)) >> size;
+      len  = $urandom % (mode == 1 ? 12 : 64);
+      if (len >= room) len = room - 1;
+    end
+    b.len = 8'(len);
+    return b;
+  endfunction
+
   task automatic wait_idle();
     int guard;
     guard = 0;
@@ -741,6 +855,7 @@ module fe_bench
     b.size = 3'(size);
     b.burst = 2'(burst);
     b.flip = '0;
+    b.pin_xor = '0;
     return b;
   endfunction
 
@@ -785,6 +900,205 @@ module fe_bench
     both(mk(5, 40'h00_0000_1000, 4 * Parts - 1, BusLog2, 1), 0);
     wait_idle();
     check_faults("full lines");
+
+    // Narrow and unaligned INCR
+    for (int i = 0; i < 40; i++) begin
+      b = rand_burst(1);
+      both(b, i % 2);
+    end
+    wait_idle();
+    check_faults("narrow and unaligned");
+
+    // Zero strobes on one side of a line boundary
+    b = mk(3, 40'h00_0001_0020, 2 * Parts - 1, BusLog2, 1);
+    write_burst(b, 2, Parts, -1);
+    write_burst(b, 3, Parts, -1);
+    b = mk(4, 40'h00_0001_0030, 3, 2, 1);
+    write_burst(b, 3, 2, -1);
+    write_burst(b, 2, 2, -1);
+    b = mk(5, 40'h00_0001_0080, Parts - 1, BusLog2, 1);
+    write_burst(b, 2, 0, -1);
+    wait_idle();
+    check_faults("zero strobes");
+
+    // WRAP, each length and several start points
+    foreach (wrap_lens[k]) begin
+      for (int size = 0; size <= BusLog2; size++) begin
+        for (int start = 0; start < 4; start++) begin
+          bit [39:0] addr;
+          addr = 40'h00_0002_0000 + 40'(((start * 5 + k) << size) & 12'hFFF);
+          both(mk(k, addr, wrap_lens[k], size, 2), start % 2);
+        end
+      end
+    end
+    wait_idle();
+    check_faults("wrap");
+
+    // FIXED, narrow with random strobes, later strobes win
+    for (int i = 0; i < 16; i++) begin
+      b = mk(i, 40'h00_0003_0000 + 40'($urandom % 4096), $urandom % 16, $urandom % (BusLog2 + 1),
+             0);
+      b.addr = (b.addr & ~40'((1 << b.size) - 1)) | 40'($urandom % (1 << b.size));
+      both(b, 1);
+    end
+    b = mk(9, 40'h00_0003_0100, 255, 0, 0);
+    read_burst(b);
+    wait_idle();
+    check_faults("fixed");
+
+    // Unsupported shapes are answered SLVERR
+    both(mk(1, 40'h00_0004_0000, 3, 1, 3), 0);
+    both(mk(2, 40'h00_0004_0100, 2, 1, 2), 0);
+    both(mk(3, 40'h00_0004_0202, 3, 2, 2), 0);
+    if (BusLog2 < 5) both(mk(4, 40'h00_0004_0300, 1, 5, 1), 0);
+    wait_idle();
+    check_faults("shapes");
+
+    // W parity on a later beat after earlier lines were handed on
+    b = mk(7, 40'h00_0005_0000, 4 * Parts - 1, BusLog2, 1);
+    write_burst(b, 0, 0, 2 * Parts + 1);
+    b = mk(7, 40'h00_0005_1000, 4 * Parts - 1, BusLog2, 1);
+    write_burst(b, 0, 0, 0);
+    b = mk(8, 40'h00_0005_2010, 5, 2, 1);
+    write_burst(b, 1, 0, 5);
+    write_burst(mk(7, 40'h00_0005_3000, Parts - 1, BusLog2, 1), 0, 0, -1);
+    wait_idle();
+    check_faults("w parity");
+
+    // AW and AR parity, each byte
+    for (int bit_idx = 0; bit_idx < 10; bit_idx++) begin
+      b = mk(bit_idx, 40'h00_0006_0000 + 40'(bit_idx * 256), 2 * Parts - 1, BusLog2, 1);
+      b.flip[bit_idx] = 1;
+      write_burst(b, 0, 0, -1);
+      read_burst(b);
+      write_burst(mk(bit_idx, 40'h00_0006_8000, Parts - 1, BusLog2, 1), 0, 0, -1);
+    end
+    wait_idle();
+    check_faults("address and control parity");
+
+    // Translation, window priority and misses
+    win[0] = '{en: 1, size_log2: 20, base: 40'h00_0010_0000, target: 40'h51_2340_0000};
+    win[1] = '{en: 1, size_log2: 16, base: 40'h00_0010_0000, target: 40'hAA_0000_0000};
+    win[2] = '{en: 1, size_log2: 12, base: 40'h00_0020_3000, target: 40'h7F_FFFF_F000};
+    win[3] = '{en: 1, size_log2: 30, base: 40'h80_4000_0000, target: 40'h00_0000_0000};
+    apply_windows();
+    repeat (2) @(posedge clk);
+    both(mk(1, 40'h00_0010_0040, Parts - 1, BusLog2, 1), 0);
+    both(mk(2, 40'h00_001F_FFC0, Parts - 1, BusLog2, 1), 0);
+    both(mk(3, 40'h00_0020_3FC0, Parts - 1, BusLog2, 1), 0);
+    both(mk(4, 40'h80_7FFF_F010, 3, 2, 1), 1);
+    both(mk(5, 40'h00_0030_0000, Parts - 1, BusLog2, 1), 0);
+    b = mk(6, 40'h00_0040_0000, Parts - 1, BusLog2, 1);
+    b.flip[2] = 1;
+    both(b, 0);
+    wait_idle();
+    check_faults("windows");
+    win[0] = '{en: 1, size_log2: 40, base: 0, target: 0};
+    for (int w = 1; w < 4; w++) win[w] = '{en: 0, size_log2: 12, base: 0, target: 0};
+    apply_windows();
+    repeat (2) @(posedge clk);
+
+    // Safe state
+    safe = 1;
+    both(mk(1, 40'h00_0007_0000, 2 * Parts - 1, BusLog2, 1), 0);
+    both(mk(2, 40'h00_0007_0040, 99, 0, 0), 0);
+    b = mk(3, 40'h00_0007_0080, Parts - 1, BusLog2, 1);
+    b.flip[5] = 1;
+    both(b, 0);
+    wait_idle();
+    safe = 0;
+    check_faults("safe state");
+
+    // Injection at every front-end point
+    inject(INJ_W, 5);
+    b = mk(1, 40'h00_0008_0000, 2 * Parts - 1, BusLog2, 1);
+    w_inj_next = 1;
+    write_burst(b, 0, 0, 0);
+    wait_idle();
+    inject(INJ_AW, 3);
+    b = mk(2, 40'h00_0008_1000, Parts - 1, BusLog2, 1);
+    b.flip[0] = 1;
+    b.pin_xor = 40'h8;
+    write_burst(b, 0, 0, -1);
+    wait_idle();
+    inject(INJ_AR, 9);
+    b = mk(3, 40'h00_0008_2000, Parts - 1, BusLog2, 1);
+    b.flip[1] = 1;
+    b.pin_xor = 40'h200;
+    read_burst(b);
+    wait_idle();
+    inject(INJ_B, 0);
+    write_burst(mk(4, 40'h00_0008_3000, Parts - 1, BusLog2, 1), 0, 0, -1);
+    wait_idle();
+    inject(INJ_R, 0);
+    read_burst(mk(5, 40'h00_0008_4000, Parts - 1, BusLog2, 1));
+    wait_idle();
+    if (inj_fires != 5) begin
+      $error("injection fired %0d times, want 5", inj_fires);
+      errors++;
+    end
+    check_faults("injection");
+
+    // Acceptance stopped: the pins refuse AW and AR, and W still flows
+    accept_en = 0;
+    repeat (2) @(posedge clk);
+    both(mk(6, 40'h00_0009_0000, Parts - 1, BusLog2, 1), 0);
+    repeat (50) begin
+      @(posedge clk);
+      if (awready || arready) begin
+        $error("ready while acceptance is stopped");
+        errors++;
+      end
+    end
+    if (!idle) begin
+      $error("not idle with acceptance stopped and nothing accepted");
+      errors++;
+    end
+    accept_en = 1;
+    wait_idle();
+    check_faults("acceptance stopped");
+
+    // Flow limits: W beats owed and lines waiting for W data
+    hold_w  = 1;
+    accepts = 0;
+    for (int i = 0; i < 3; i++) begin
+      write_burst(mk(i, 40'h00_000A_0000 + 40'(i * 4096), 255, 3, 1), 0, 0, -1);
+    end
+    repeat (100) @(posedge clk);
+    if (accepts != 2) begin
+      $error("%0d bursts of 256 beats accepted with no W data, want 2", accepts);
+      errors++;
+    end
+    hold_w = 0;
+    wait_idle();
+    hold_w  = 1;
+    accepts = 0;
+    for (int i = 0; i < 2; i++) begin
+      write_burst(mk(i, 40'h00_000B_0000 + 40'(i * 4096), 4096 / StrbW - 1, BusLog2, 1), 0, 0, -1);
+    end
+    repeat (100) @(posedge clk);
+    if (accepts != 1) begin
+      $error("%0d page bursts accepted with no W data, want 1", accepts);
+      errors++;
+    end
+    hold_w = 0;
+    wait_idle();
+    check_faults("flow limits");
+
+    // Random mix with parity faults
+    for (int i = 0; i < 300; i++) begin
+      int bad;
+      b = rand_burst(0);
+      if ($urandom % 20 == 0) b.flip[$urandom%10] = 1;
+      bad = ($urandom % 25 == 0) ? $urandom % (b.len + 1) : -1;
+      write_burst(b, $urandom % 4, $urandom % (b.len + 1), bad);
+      b = rand_burst(0);
+      if ($urandom % 20 == 0) b.flip[$urandom%10] = 1;
+      read_burst(b);
+      if (i % 50 == 0) ready_pct = 20 + $urandom % 80;
+    end
+    wait_idle();
+    check_faults("random");
 
     $display("%m: %0d write entries, %0d read pieces, %0d B, %0d R, %0d errors", wl_seen, rl_seen,
              b_seen, r_seen, errors);
