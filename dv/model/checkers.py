@@ -207,17 +207,19 @@ class WriteCheckers:
             return
         log_index = self.records
         self.records += 1
-        self._check_seq(record)
         if record.status == "stale" and not self.allow_stale:
             self._error(record.cycle, f"stale write-line from the bridge, line {record.line:#x} slot {record.txn}")
         self._match(record, log_index)
 
-    def _check_seq(self, record):
+    def _check_seq(self, record, mode):
+        # A domain number means another chain after a mode change, so its count starts again.
         if not record.ordered:
             return
-        last = self.seq.get(record.domain)
-        self.seq[record.domain] = record.seq
-        if last is not None and (record.seq - last) % 256 != 1 and self.strict_seq:
+        last_mode, last = self.seq.get(record.domain, (mode, None))
+        self.seq[record.domain] = (mode, record.seq)
+        if last is None or last_mode != mode:
+            return
+        if (record.seq - last) % 256 != 1 and self.strict_seq:
             self._error(record.cycle, f"domain {record.domain} write-line seq {record.seq} follows {last}")
 
     def _match(self, record, log_index):
@@ -260,6 +262,7 @@ class WriteCheckers:
             piece.log_index = log_index
             self.pending[piece.line].remove(piece)
         last = group[-1].burst
+        self._check_seq(record, last.mode)
         ordered = last.mode != DMODE_RELAXED
         if record.ordered != ordered:
             self._error(record.cycle, f"write-line for {group[-1]} has ordered={int(record.ordered)}")

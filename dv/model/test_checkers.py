@@ -171,3 +171,18 @@ def test_ownership_left_at_idle_is_reported():
     _, now = owned_bridge(home, [0x1000])
     check.check_idle(now)
     assert "still owns 1 lines" in check.errors[0]
+
+
+def test_sequence_gap_in_an_ordered_domain_is_reported():
+    home = HomeModel()
+    check = WriteCheckers(home)
+    bridge, now = owned_bridge(home, [0x1000, 0x2000])
+    check.write(now, 0, 4, 0x1000, 1, 5, BURST_INCR, full_line_beats(0x10), DMODE_PER_ID)
+    check.write(now, 0, 4, 0x2000, 1, 5, BURST_INCR, full_line_beats(0x20), DMODE_PER_ID)
+    bridge.write_line(0x1000, line_data(0x10), domain=4, seq=7)
+    bridge.write_line(0x2000, line_data(0x20), domain=4, seq=9)
+    now = run(home, [bridge], now, 100)
+    check.b_response(now, 0, 4, RESP_OKAY)
+    check.b_response(now, 0, 4, RESP_OKAY)
+    with pytest.raises(AssertionError, match="seq 9 follows 7"):
+        check.final()
