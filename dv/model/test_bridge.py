@@ -1,0 +1,76 @@
+import random
+
+from dv.model import bridge as bm
+from dv.model.checkers import split_burst
+
+
+def random_shape(rng):
+    while True:
+        burst = rng.choice((bm.FIXED, bm.INCR, bm.WRAP))
+        size = rng.randrange(6)
+        length = rng.choice((2, 4, 8, 16)) if burst == bm.WRAP else rng.randint(1, 16 if burst == bm.FIXED else 40)
+        addr = rng.randrange(1 << 20)
+        if burst == bm.WRAP:
+            addr -= addr % (1 << size)
+        if bm.burst_is_legal(addr, length, size, burst, 32):
+            return addr, length, size, burst
+
+
+def test_pieces_match_the_checkers_split():
+    rng = random.Random(5)
+    for _ in range(3000):
+        addr, length, size, burst = random_shape(rng)
+        wdata = [(rng.getrandbits(256), rng.getrandbits(32) if rng.random() < 0.7 else 0) for _ in range(length)]
+        model = bm.BridgeModel()
+        expect = model.write(0, 1, addr, length, size, burst, wdata)
+        ours = [(line.line, line.mask, line.data) for line in expect.lines]
+        theirs = [(line, mask, bytes(data)) for line, mask, data in split_burst(addr, length - 1, size, burst, wdata)]
+        assert len(ours) == len(theirs), (hex(addr), length, size, burst)
+        for (line, mask, data), (line2, mask2, data2) in zip(ours, theirs):
+            assert line == line2 and mask == mask2
+            assert all(data[i] == data2[i] for i in range(64) if (mask >> i) & 1)
+
+
+def test_wrap_inside_one_line_gives_two_pieces():
+    beats = bm.burst_beats(0x1008, 4, 2, bm.WRAP, 32)
+    assert [beat.addr for beat in beats] == [0x1008, 0x100C, 0x1000, 0x1004]
+    assert [piece.beats for piece in bm.split_pieces(beats, bm.WRAP)] == [[0, 1], [2, 3]]
+
+
+def test_unaligned_first_beat_lanes():
+    beats = bm.burst_beats(0x1003, 3, 2, bm.INCR, 32)
+    assert [(beat.low, beat.high) for beat in beats] == [(3, 3), (4, 7), (8, 11)]
+
+
+def test_window_translation_and_miss():
+    model = bm.BridgeModel()
+    model.set_window(0, 0, bm.Window(en=True, size_log2=20, base=0, target=0))
+    model.set_window(0, 1, bm.Window(en=True, size_log2=16, base=0x100, target=0x3000))
+    model.apply()
+    assert model.translate(0, 0x10_1234) == 0x300_1234
+    assert model.translate(0, 0x8_0040) == 0x8_0040
+    assert model.translate(0, 0x20_0000) is None
+    expect = model.write(0, 5, 0x20_0000, 1, 5, bm.INCR, [(0, 0xFFFFFFFF)])
+    assert expect.resp == {bm.DECERR} and 5 in model.failed
+    later = model.write(0, 5, 0x1000, 1, 5, bm.INCR, [(0, 0xFFFFFFFF)])
+    assert later.resp == {bm.SLVERR} and not later.lines
+
+
+def test_w_parity_keeps_earlier_lines():
+    model = bm.BridgeModel()
+    wdata = [(i, 0xFFFFFFFF) for i in range(8)]
+    expect = model.write(0, 3, 0x4000, 8, 5, bm.INCR, wdata, w_par_beat=6)
+    assert expect.resp == {bm.SLVERR}
+    assert [line.line for line in expect.lines] == [0x4000, 0x4040, 0x4080]
+
+
+def test_read_pieces():
+    model = bm.BridgeModel()
+    expect = model.read(0, 1, 0x1020, 4, 5, bm.INCR)
+    assert expect.piece_ends == [0, 2, 3]
+    fixed = model.read(0, 1, 0x1000, 16, 0, bm.FIXED)
+    assert fixed.piece_ends == [15]
+    model.set_window(0, 0, bm.Window(en=True, size_log2=12, base=0, target=0))
+    model.apply()
+    miss = model.read(0, 1, 0x8000, 100, 5, bm.INCR)
+    assert miss.resp == {bm.DECERR} and miss.piece_ends == [63, 99]
