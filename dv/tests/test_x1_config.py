@@ -1,0 +1,132 @@
+import random
+
+import cocotb
+
+from dv.env.env import X1Env, random_burst, random_strobes
+from dv.model import bridge as bm
+
+LIMIT_US = 400
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def register_reset_values(dut):
+    env = X1Env(dut, seed=31)
+    await env.start()
+    expected = {
+        bm.REG_ID: (bm.ID_MAGIC << 16) | (1 << 8) | bm.ID_VERSION,
+        bm.REG_RETRY_MAX: 4,
+        bm.REG_FLUSH_LIMIT: 1024,
+        bm.REG_TIMEOUT: 64,
+        bm.REG_TICK_DIV: 256,
+        bm.REG_FAULT_STATUS: 0,
+        bm.REG_FAULT_PROMOTE: 0,
+        bm.REG_DOM_FAILED_LO: 0,
+        bm.REG_DOM_FAILED_HI: 0,
+        bm.port_reg(0, bm.REG_PORT_DMODE, active=True): bm.DMODE_PER_ID,
+        bm.window_reg(0, 0, bm.REG_PORT_WIN_CFG, active=True): 1 | (40 << 8),
+        bm.window_reg(0, 0, bm.REG_PORT_WIN_BASE, active=True): 0,
+        bm.window_reg(0, 0, bm.REG_PORT_WIN_TARGET, active=True): 0,
+        bm.window_reg(0, 1, bm.REG_PORT_WIN_CFG, active=True): 0,
+    }
+    for addr, value in expected.items():
+        seen = await env.reg_read(addr)
+        if seen != value:
+            env.error(f"register {addr:#05x} reads {seen:#010x} after reset, expected {value:#010x}")
+    state = await env.reg_read(bm.REG_STATE)
+    if state & 3 != bm.STATE_RUN or not (state >> 2) & 1:
+        env.error(f"STATE {state:#x} after reset, expected run with the link up")
+
+    # An unmapped offset and a write to a read-only register end with PSLVERR
+    await env.reg_read(0x0FC, error=True)
+    await env.reg_write(bm.REG_ID, 0, error=True)
+    await env.reg_write(bm.port_reg(0, bm.REG_PORT_DMODE, active=True), 1, error=True)
+    await env.finish()
+
+
+async def ordered_traffic(env, rng, base, count=48, ids=8):
+    for _ in range(count):
+        awid = rng.randrange(ids)
+        shape = random_burst(rng, base, 0x4000, bursts=(bm.INCR,), max_length=6)
+        env.write(awid=awid, strobes=random_strobes(rng, shape["length"], zero_probability=0.05),
+                  **shape)
+    await env.wait_all()
+    env.check_memory()
+
+
+@cocotb.test(timeout_time=LIMIT_US * 2, timeout_unit="us")
+async def domain_modes(dut):
+    env = X1Env(dut, seed=32)
+    await env.start()
+    rng = random.Random(32)
+    base = 0x10_0000
+    for mode in (bm.DMODE_PER_PORT, bm.DMODE_RELAXED, bm.DMODE_PER_ID):
+        await env.set_dmode(mode)
+        active = await env.reg_read(bm.port_reg(0, bm.REG_PORT_DMODE, active=True))
+        if active != mode:
+            env.error(f"active DMODE reads {active} after applying {mode}")
+        await ordered_traffic(env, rng, base)
+        base += 0x10_0000
+    await env.finish()
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def window_translation(dut):
+    env = X1Env(dut, seed=33)
+    await env.start()
+
+    # Window 0 keeps the low 1 MiB, window 1 moves 64 KiB at 1 MiB to 48 MiB
+    await env.set_window(1, bm.Window(en=True, size_log2=16, base=0x100, target=0x3000), apply=False)
+    await env.set_window(0, bm.Window(en=True, size_log2=20, base=0, target=0))
+    for index in (0, 1):
+        for offset, field in ((bm.REG_PORT_WIN_BASE, "base"), (bm.REG_PORT_WIN_TARGET, "target"),
+                              (bm.REG_PORT_WIN_CFG, "cfg")):
+            seen = await env.reg_read(bm.window_reg(0, index, offset, active=True))
+            wanted = dict(zip(("base", "target", "cfg"), env.model.active[0].windows[index].registers()))
+            if seen != wanted[field]:
+                env.error(f"active window {index} {field} reads {seen:#x}, expected {wanted[field]:#x}")
+
+    rng = random.Random(33)
+    for number in range(12):
+        env.write(awid=number % 3, addr=0x10_0000 + 0x140 * number, length=3)
+        env.write(awid=3, addr=0x8_0000 + 0x100 * number, length=2)
+    await env.wait_all()
+    env.check_memory()
+    for number in range(12):
+        env.read(arid=4, addr=0x10_0000 + 0x140 * number, length=3)
+    for _ in range(8):
+        env.read(arid=5, **random_burst(rng, 0x10_0000, 0x1_0000))
+
+    # A window of the full space at a higher index loses to the lower ones
+    await env.wait_all()
+    await env.set_window(2, bm.Window(en=True, size_log2=40, base=0, target=0x5000))
+    env.write(awid=6, addr=0x10_0400, length=2)
+    env.write(awid=6, addr=0x40_0000, length=2)
+    await env.wait_all()
+    env.check_memory()
+    await env.finish()
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def window_miss(dut):
+    env = X1Env(dut, seed=34)
+    await env.start()
+    await env.set_window(0, bm.Window(en=True, size_log2=20, base=0, target=0))
+
+    miss = env.write(awid=5, addr=0x20_0000, length=4)
+    env.read(arid=5, addr=0x20_0040, length=4)
+    env.read(arid=6, addr=0x30_0010, length=3, size=3)
+    assert miss.expect.resp == {bm.DECERR}
+
+    # The miss fails ID 5's domain until software clears it; other IDs go on
+    failed = env.write(awid=5, addr=0x1000, length=2)
+    env.write(awid=6, addr=0x2000, length=2)
+    assert failed.expect.resp == {bm.SLVERR}
+    await env.wait_all()
+    failed_low = await env.reg_read(bm.REG_DOM_FAILED_LO)
+    if failed_low != 1 << 5:
+        env.error(f"DOM_FAILED_LO reads {failed_low:#x}, expected bit 5")
+    await env.clear_failed_domains([5])
+    env.write(awid=5, addr=0x3000, length=2)
+    await env.wait_all()
+    env.check_memory()
+    await env.finish()

@@ -1,0 +1,99 @@
+import cocotb
+
+from dv.env.env import X1Env
+from dv.model import bridge as bm
+
+LIMIT_US = 400
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def aw_address_and_attribute_parity(dut):
+    env = X1Env(dut, seed=41)
+    await env.start()
+
+    # Address byte 2 and attribute bytes 3 and 4: not performed, SLVERR, domain failed
+    for awid, addr_bytes, ctl_bytes in ((3, (2,), ()), (4, (), (bm.CTL_ATTR,)), (7, (), (bm.CTL_PROT,))):
+        bad = env.write(awid=awid, addr=0x10_0000 + 0x1000 * awid, length=2,
+                        aw_addr_par=addr_bytes, aw_ctl_par=ctl_bytes)
+        assert bad.expect.resp == {bm.SLVERR}
+        await bad.wait()
+        env.write(awid=awid, addr=0x10_0040 + 0x1000 * awid, length=2)
+    env.write(awid=8, addr=0x20_0000, length=2)
+    await env.wait_all()
+    await env.clear_failed_domains([3, 4, 7])
+    env.write(awid=3, addr=0x10_3080, length=2)
+    await env.wait_all()
+    env.check_memory()
+    await env.finish()
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def ar_address_and_attribute_parity(dut):
+    env = X1Env(dut, seed=42)
+    await env.start()
+    for arid, addr_bytes, ctl_bytes in ((1, (0,), ()), (2, (4,), ()), (3, (), (bm.CTL_ATTR,))):
+        bad = env.read(arid=arid, addr=0x30_0000 + 0x100 * arid, length=4,
+                       ar_addr_par=addr_bytes, ar_ctl_par=ctl_bytes)
+        assert bad.expect.resp == {bm.SLVERR}
+        env.read(arid=arid, addr=0x30_0800 + 0x100 * arid, length=4)
+    await env.finish()
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def w_parity_after_committed_lines(dut):
+    env = X1Env(dut, seed=43)
+    await env.start()
+
+    # Four lines; the fault sits on beat 6, so lines 0 to 2 were handed on and stay written
+    for awid, kind in ((10, "data"), (11, "strobe"), (12, "last")):
+        beat = 6 if kind != "last" else 7
+        handle = env.write(awid=awid, addr=0x40_0000 + 0x1000 * awid, length=8, w_par_beat=beat,
+                           w_par=kind)
+        assert len(handle.expect.lines) == 3
+        await handle.wait()
+        # A flag written after the lost data must not become visible
+        flag = env.write(awid=awid, addr=0x40_0800 + 0x1000 * awid, length=1)
+        assert flag.expect.resp == {bm.SLVERR}
+        await flag.wait()
+    await env.wait_all()
+    env.check_memory()
+    await env.clear_failed_domains([10, 11, 12])
+    env.write(awid=10, addr=0x40_A900, length=2)
+    await env.finish()
+
+
+async def safe_state_round_trip(env):
+    await env.wait_state(bm.STATE_SAFE)
+    refused = env.write(awid=20, addr=0x50_0000, length=2)
+    env.read(arid=20, addr=0x50_0000, length=2)
+    assert refused.expect.resp == {bm.SLVERR}
+    await env.wait_all()
+    await env.resume()
+    env.write(awid=21, addr=0x50_1000, length=2)
+    env.read(arid=21, addr=0x50_2000, length=2)
+    await env.wait_all()
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def aw_control_parity_is_fatal(dut):
+    env = X1Env(dut, seed=44)
+    await env.start()
+    env.write(awid=1, addr=0x60_0000, length=2)
+    await env.wait_all()
+
+    # No response on a corrupted ID; the W beats are still taken
+    fatal = env.write(awid=2, addr=0x60_1000, length=4, aw_ctl_par=(bm.CTL_ID,))
+    assert not fatal.expect.answered
+    await env.fabric.wait_for(lambda: fatal.w_done_cycle is not None, 2000, "W beats of the burst")
+    await safe_state_round_trip(env)
+    await env.finish()
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def ar_control_parity_is_fatal(dut):
+    env = X1Env(dut, seed=45)
+    await env.start()
+    fatal = env.read(arid=3, addr=0x70_0000, length=2, ar_ctl_par=(bm.CTL_LEN,))
+    assert not fatal.expect.answered
+    await safe_state_round_trip(env)
+    await env.finish()

@@ -1,0 +1,84 @@
+import random
+
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from dv.env.env import X1Env, random_burst, random_strobes
+from dv.model import bridge as bm
+
+LIMIT_US = 800
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def backpressure_on_every_channel(dut):
+    env = X1Env(dut, seed=51, backpressure=0.7, gaps=0.5, home_options=dict(crd_stall=0.3))
+    await env.start()
+    rng = random.Random(51)
+    for _ in range(120):
+        if rng.random() < 0.6:
+            awid = rng.randrange(16)
+            shape = random_burst(rng, 0x10_0000 + 0x2000 * awid, 0x2000)
+            env.write(awid=awid, strobes=random_strobes(rng, shape["length"]), **shape)
+        else:
+            env.read(arid=rng.randrange(64), **random_burst(rng, 0x80_0000, 0x4000, max_length=24))
+    await env.wait_all()
+    env.check_memory()
+    await env.finish()
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def cpu_sees_buffer_before_flag(dut):
+    env = X1Env(dut, seed=52)
+    await env.start()
+    rng = random.Random(52)
+    consumers = [env.add_cpu(agent) for agent in (1, 2, 3)]
+    rounds = []
+    for number in range(6):
+        buffer = 0x20_0000 + 0x2000 * number
+        flag = buffer + 0x1000
+        payload = env.random_bytes(256)
+        cpu = consumers[number % len(consumers)]
+
+        # The consumer caches the old buffer first, so the producer's writes must snoop it
+        cpu.read(buffer)
+        cpu.poll(flag, lambda data, mark=number + 1: data[0] == mark)
+        reads = [cpu.read(buffer + 64 * line) for line in range(4)]
+        rounds.append((payload, reads))
+
+        awid = rng.randrange(4)
+        env.write(awid=awid, addr=buffer, length=8, data=payload)
+        env.write(awid=awid, addr=flag, length=1, size=0, data=bytes([number + 1]))
+    await env.wait_all()
+    await env.fabric.wait_for(lambda: all(cpu.idle() for cpu in consumers), 20000, "CPU reads")
+    for number, (payload, reads) in enumerate(rounds):
+        seen = b"".join(op.result[:64] for op in reads)
+        if seen != payload:
+            env.error(f"round {number}: CPU read a stale buffer after seeing the flag")
+    env.check_memory()
+    await env.finish()
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def cpus_contend_for_dma_lines(dut):
+    env = X1Env(dut, seed=53, backpressure=0.3)
+    await env.start()
+    rng = random.Random(53)
+    cpus = [env.add_cpu(agent) for agent in (4, 5)]
+    shared = [0x30_0000 + 64 * line for line in range(8)]
+
+    # CPUs write bytes 48..63 and DMA writes bytes 0..31 of the same lines
+    for _ in range(40):
+        cpu = rng.choice(cpus)
+        cpu.write(rng.choice(shared) + 48, env.random_bytes(16))
+        if rng.random() < 0.3:
+            cpu.writeback(rng.choice(shared))
+    for mode in (bm.DMODE_PER_ID, bm.DMODE_PER_PORT):
+        await env.set_dmode(mode)
+        for _ in range(48):
+            line = rng.choice(shared)
+            env.write(awid=rng.randrange(4), addr=line, length=1)
+            if rng.random() < 0.2:
+                await ClockCycles(dut.clk, rng.randrange(40))
+        await env.wait_all()
+    await env.fabric.wait_for(lambda: all(cpu.idle() for cpu in cpus), 20000, "CPU programs")
+    await env.finish()
