@@ -1,0 +1,830 @@
+// Unit testbench of the write engine with a small home node, snooping cache and credit model.
+`timescale 1ns / 1ps
+
+module tb_wr;
+  import ckb_pkg::*;
+
+`ifdef TB_SMALL
+  localparam int unsigned NumTrk = 4;
+`else
+  localparam int unsigned NumTrk = NumWrTrk;
+`endif
+  localparam int unsigned NumPorts = 1;
+  localparam int unsigned NumLines = 24;  // line pool, small so that lines collide
+
+  // TEST SETTINGS
+  string test_name;
+  int num_bursts;
+  int snoop_pct;        // chance per cycle of a cache request
+  int null_pct;
+  int drop_pct;
+  int partial_pct;
+  int merge_pct;        // next burst starts on the last line of the previous one of its ID
+  int num_ids;
+  int grant_lat_max;
+  int wack_lat_max;
+  int bready_pct;
+  int acq_ready_pct;
+  int rel_ready_pct;
+  int dat_ready_pct;
+  int srsp_ready_pct;
+  int rel_pool;
+  int dat_pool;
+  int crd_loop;
+  ckb_dmode_e dmode;
+
+  // DUT PORTS
+  logic clk;
+  logic rst_n;
+  logic wline_valid;
+  logic wline_ready;
+  ckb_wline_t wline;
+  logic [NumPorts-1:0] b_valid;
+  logic [NumPorts-1:0] b_ready;
+  logic [AxiIdW-1:0] b_id[NumPorts];
+  ckb_resp_e b_resp[NumPorts];
+  logic acq_valid;
+  logic acq_ready;
+  ckb_flit_t acq_flit;
+  logic [AddrBytes-1:0] acq_apar;
+  logic rel_valid;
+  logic rel_ready;
+  ckb_flit_t rel_flit;
+  logic [AddrBytes-1:0] rel_apar;
+  logic dato_valid;
+  logic dato_ready;
+  ckb_dat_hdr_t dato_hdr;
+  logic [HalfW-1:0] dato_data;
+  logic [HalfBytes-1:0] dato_par;
+  logic [CrdW-1:0] rel_crd;
+  logic [CrdW-1:0] dat_crd;
+  logic rsp_valid;
+  ckb_flit_t rsp_flit;
+  logic snp_valid;
+  logic snp_ready;
+  ckb_flit_t snp_flit;
+  logic srsp_valid;
+  logic srsp_ready;
+  ckb_flit_t srsp_flit;
+  ckb_dmode_e [NumPorts-1:0] dmode_vec;
+  logic [3:0] retry_max;
+  logic link_up;
+  logic flush;
+  logic flush_force;
+  logic flush_done;
+  logic [NumPorts-1:0] port_idle;
+  logic [NumDom-1:0] dom_failed;
+  logic [NumDom-1:0] dom_fail_clr;
+  logic tick;
+  logic [7:0] timeout_limit;
+  ckb_fault_t [3:0] fault;
+  ckb_inj_t inj;
+  logic inj_fire;
+  ckb_obs_t obs_b;
+
+  ckb_wr #(
+      .NumPorts(NumPorts),
+      .NumTrk  (NumTrk)
+  ) u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .wline_valid_i  (wline_valid),
+      .wline_ready_o  (wline_ready),
+      .wline_i        (wline),
+      .b_valid_o      (b_valid),
+      .b_ready_i      (b_ready),
+      .b_id_o         (b_id),
+      .b_resp_o       (b_resp),
+      .acq_valid_o    (acq_valid),
+      .acq_ready_i    (acq_ready),
+      .acq_flit_o     (acq_flit),
+      .acq_apar_o     (acq_apar),
+      .rel_valid_o    (rel_valid),
+      .rel_ready_i    (rel_ready),
+      .rel_flit_o     (rel_flit),
+      .rel_apar_o     (rel_apar),
+      .dato_valid_o   (dato_valid),
+      .dato_ready_i   (dato_ready),
+      .dato_hdr_o     (dato_hdr),
+      .dato_data_o    (dato_data),
+      .dato_par_o     (dato_par),
+      .rel_crd_i      (rel_crd),
+      .dat_crd_i      (dat_crd),
+      .rsp_valid_i    (rsp_valid),
+      .rsp_flit_i     (rsp_flit),
+      .snp_valid_i    (snp_valid),
+      .snp_ready_o    (snp_ready),
+      .snp_flit_i     (snp_flit),
+      .srsp_valid_o   (srsp_valid),
+      .srsp_ready_i   (srsp_ready),
+      .srsp_flit_o    (srsp_flit),
+      .dmode_i        (dmode_vec),
+      .retry_max_i    (retry_max),
+      .link_up_i      (link_up),
+      .flush_i        (flush),
+      .flush_force_i  (flush_force),
+      .flush_done_o   (flush_done),
+      .port_idle_o    (port_idle),
+      .dom_failed_o   (dom_failed),
+      .dom_fail_clr_i (dom_fail_clr),
+      .tick_i         (tick),
+      .timeout_limit_i(timeout_limit),
+      .fault_o        (fault),
+      .inj_i          (inj),
+      .inj_fire_o     (inj_fire),
+      .obs_b_o        (obs_b)
+  );
+
+  // CLOCK AND RESET
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  int unsigned now;
+  int errors;
+
+  always @(posedge clk) now <= now + 1;
+
+  function automatic bit chance(int pct);
+    return ($urandom_range(99) < pct);
+  endfunction
+
+  task automatic fail(string msg);
+    errors++;
+    $error("[%0d] %s", now, msg);
+  endtask
+
+  // REFERENCE RECORDS
+  typedef struct {
+    int burst;
+    int id;
+    int dom;
+    bit ordered;
+    bit is_write;
+    logic [LineAddrW-1:0] line;
+    logic [LineBytes-1:0] mask;
+    bit visible;
+    bit acked;
+  } entry_t;
+
+  typedef struct {
+    int id;
+    ckb_resp_e resp;
+    int entries[$];
+    bit complete;  // every entry handed to the engine
+  } burst_t;
+
+  entry_t ents[int];
+  burst_t bursts[int];
+  int dom_pend[NumDom][$];  // writes not yet visible, in AW order per domain
+  int b_expect[64][$];      // bursts per ID in AW order
+  int tag_owner[256];       // entry holding each data tag, or -1
+  int num_entries;
+  int bursts_done;
+  int writes_seen;
+  int merged_seen;
+  int snoops_sent;
+  int returned_seen;
+
+  function automatic logic [7:0] tag_byte(int entry, int lane);
+    return 8'(entry) ^ 8'(lane * 37);
+  endfunction
+
+  function automatic int dom_of(int id);
+    if (dmode == DMODE_PER_PORT) return 0;
+    return id;
+  endfunction
+
+  // ENTRY SOURCE
+  ckb_wline_t entry_fifo[$];
+  int last_line_of_id[64];
+
+  function automatic ckb_wline_t make_line(int entry, int burst, int id, logic [LineAddrW-1:0] line,
+                                           ckb_wline_kind_e kind, bit first, bit last);
+    ckb_wline_t w;
+    logic [LineBytes-1:0] mask;
+    w = '0;
+    w.kind = kind;
+    w.first = first;
+    w.last = last;
+    w.resp = AXI_RESP_OKAY;
+    w.port = '0;
+    w.id = AxiIdW'(id);
+    w.laddr = line;
+    w.apar = odd_par_addr({line, 6'd0});
+    mask = '0;
+    if (kind == WL_WRITE) begin
+      if (chance(partial_pct)) begin
+        while (mask == '0) begin
+          mask = {$urandom, $urandom};
+          if (chance(50)) mask = mask & {$urandom, $urandom};
+        end
+      end else begin
+        mask = '1;
+      end
+    end
+    w.mask = mask;
+    for (int b = 0; b < LineBytes; b++) begin
+      w.data[8*b+:8] = mask[b] ? tag_byte(entry, b) : 8'd0;
+      w.lpar[b] = odd_par8(w.data[8*b+:8]) ^ mask[b];
+    end
+    return w;
+  endfunction
+
+  task automatic gen_bursts();
+    int entry;
+    for (int burst = 0; burst < num_bursts; burst++) begin
+      int id;
+      int lines;
+      logic [LineAddrW-1:0] line;
+      burst_t binfo;
+      id = $urandom_range(num_ids - 1);
+      binfo.id = id;
+      binfo.resp = AXI_RESP_OKAY;
+      binfo.complete = 1'b0;
+      b_expect[id].push_back(burst);
+      if (chance(drop_pct)) begin
+        ckb_wline_t w;
+        entry = num_entries++;
+        w = make_line(entry, burst, id, '0, WL_DROP, 1'b1, 1'b1);
+        w.resp = chance(50) ? AXI_RESP_DECERR : AXI_RESP_SLVERR;
+        binfo.resp = w.resp;
+        ents[entry] = '{burst, id, dom_of(id), (dmode != DMODE_RELAXED), 1'b0, '0, '0, 1'b0, 1'b0};
+        binfo.entries.push_back(entry);
+        bursts[burst] = binfo;
+        entry_fifo.push_back(w);
+        continue;
+      end
+      lines = $urandom_range(1, 3);
+      if (chance(merge_pct) && (last_line_of_id[id] >= 0)) begin
+        line = LineAddrW'(last_line_of_id[id]);
+      end else begin
+        line = LineAddrW'($urandom_range(NumLines - 1));
+      end
+      bursts[burst] = binfo;
+      for (int k = 0; k < lines; k++) begin
+        ckb_wline_t w;
+        ckb_wline_kind_e kind;
+        kind = chance(null_pct) ? WL_NULL : WL_WRITE;
+        entry = num_entries++;
+        // a data tag may be reused only once its earlier line is visible
+        while (tag_owner[entry % 256] >= 0) @(posedge clk);
+        w = make_line(entry, burst, id, line, kind, (k == 0), (k == lines - 1));
+        ents[entry] = '{burst, id, dom_of(id), (dmode != DMODE_RELAXED), (kind == WL_WRITE),
+                        line, w.mask, 1'b0, 1'b0};
+        bursts[burst].entries.push_back(entry);
+        if (kind == WL_WRITE) begin
+          tag_owner[entry % 256] = entry;
+          dom_pend[dom_of(id)].push_back(entry);
+        end
+        entry_fifo.push_back(w);
+        last_line_of_id[id] = int'(line);
+        line = LineAddrW'((int'(line) + 1) % NumLines);
+      end
+      while (entry_fifo.size() > 8) @(posedge clk);
+    end
+  endtask
+
+  // entry driver, with gaps
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wline_valid <= 1'b0;
+      wline <= '0;
+    end else begin
+      if (wline_valid && wline_ready) begin
+        wline_valid <= 1'b0;
+        if (wline.last) bursts[ents_burst_of_last(wline)].complete = 1'b1;
+      end
+      if ((!wline_valid || wline_ready) && (entry_fifo.size() != 0) && chance(85)) begin
+        wline <= entry_fifo.pop_front();
+        wline_valid <= 1'b1;
+      end
+    end
+  end
+
+  // burst of the entry at the pins: the oldest burst not yet complete
+  int next_complete;
+  function automatic int ents_burst_of_last(ckb_wline_t w);
+    return next_complete++;
+  endfunction
+
+  // HOME NODE
+  typedef enum int {
+    OWN_NONE,
+    OWN_BRIDGE,
+    OWN_CPU
+  } owner_e;
+
+  owner_e owner[NumLines];
+  bit snoop_out[NumLines];
+  bit snoop_wait_rel[NumLines];
+  int cpu_until[NumLines];
+
+  typedef struct {
+    logic [LineAddrW-1:0] line;
+    logic [TxnW-1:0] txn;
+  } getown_t;
+
+  typedef struct {
+    int due;
+    ckb_flit_t flit;
+  } rsp_t;
+
+  typedef struct {
+    ckb_flit_t flit;
+    logic [AddrBytes-1:0] apar;
+  } wl_t;
+
+  typedef struct {
+    int txn;
+    int sent;
+    int stalls;
+    bit timed;
+  } snp_rec_t;
+
+  getown_t getown_q[$];
+  rsp_t rsp_q[$];
+  wl_t wl_q[$];
+  logic [LineW-1:0] beat_data_q[$];
+  logic [LineBytes-1:0] beat_ok_q[$];
+  logic [HalfW-1:0] beat0_data;
+  logic [HalfBytes-1:0] beat0_par;
+  logic [TxnW-1:0] beat0_txn;
+  bit beat0_held;
+  logic [TxnW-1:0] dat_txn_q[$];
+  ckb_flit_t snp_send_q[$];
+  snp_rec_t snp_rec_q[$];
+  int last_wack_due;
+  int rel_credit;
+  int dat_credit;
+  int rel_return_q[$];
+  int dat_return_q[$];
+  logic [7:0] memory[NumLines][LineBytes];
+  int snoop_tag;
+
+  // check a write-line against the records, make its entries visible and return them
+  task automatic apply_wline(ckb_flit_t f, logic [LineW-1:0] data, output int covered[$]);
+    int newest;
+    int line;
+    int dom;
+    bit ordered;
+    logic [LineBytes-1:0] mask_union;
+    covered.delete();
+    line = int'(f.addr[AddrW-1:LineOffW]);
+    newest = -1;
+    if (f.addr[LineOffW-1:0] != '0) fail("write-line address not line aligned");
+    for (int b = 0; b < LineBytes; b++) begin
+      if (f.mask[b]) begin
+        int found;
+        found = -1;
+        for (int t = 0; t < 256; t++) begin
+          if ((tag_owner[t] >= 0) && (tag_byte(tag_owner[t], b) == data[8*b+:8]) &&
+              (int'(ents[tag_owner[t]].line) == line) && ents[tag_owner[t]].mask[b]) begin
+            found = tag_owner[t];
+          end
+        end
+        if (found < 0) begin
+          fail($sformatf("write-line %0h byte %0d carries data %0h of no pending write", line, b,
+                         data[8*b+:8]));
+          return;
+        end
+        if (found > newest) newest = found;
+      end
+    end
+    if (newest < 0) begin
+      fail("write-line with an empty mask");
+      return;
+    end
+    dom = ents[newest].dom;
+    ordered = ents[newest].ordered;
+    if (ordered) begin
+      for (int k = 0; k < dom_pend[dom].size(); k++) begin
+        int e;
+        e = dom_pend[dom][k];
+        if (e > newest) break;
+        if (int'(ents[e].line) != line) begin
+          fail($sformatf("domain %0d: write %0d (line %0h) visible before older write %0d (line %0h)",
+                         dom, newest, line, e, ents[e].line));
+        end else begin
+          covered.push_back(e);
+        end
+      end
+    end else begin
+      covered.push_back(newest);
+    end
+    mask_union = '0;
+    foreach (covered[k]) mask_union |= ents[covered[k]].mask;
+    if (mask_union != f.mask) fail($sformatf("write-line mask %h, expected %h", f.mask, mask_union));
+    for (int b = 0; b < LineBytes; b++) begin
+      if (f.mask[b]) begin
+        int writer;
+        writer = -1;
+        foreach (covered[k]) if (ents[covered[k]].mask[b]) writer = covered[k];
+        if ((writer >= 0) && (data[8*b+:8] != tag_byte(writer, b))) begin
+          fail($sformatf("write-line %0h byte %0d from write %0d, expected %0d", line, b,
+                         data[8*b+:8], writer));
+        end
+        memory[line][b] = data[8*b+:8];
+      end
+    end
+    if (f.ordered != ordered) fail("write-line ordered flag");
+    if (int'(f.domain) != ents[newest].id && (dmode != DMODE_PER_PORT))
+      fail("write-line domain field");
+    foreach (covered[k]) begin
+      int e;
+      e = covered[k];
+      ents[e].visible = 1'b1;
+      tag_owner[e % 256] = -1;
+      for (int j = 0; j < dom_pend[ents[e].dom].size(); j++) begin
+        if (dom_pend[ents[e].dom][j] == e) begin
+          dom_pend[ents[e].dom].delete(j);
+          break;
+        end
+      end
+    end
+    writes_seen++;
+    if (covered.size() > 1) merged_seen++;
+  endtask
+
+  int wack_cover[int][$];  // entries completed by each write-ack, by ack number
+  int wack_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acq_ready <= 1'b0;
+      rel_ready <= 1'b0;
+      dato_ready <= 1'b0;
+      srsp_ready <= 1'b0;
+      rsp_valid <= 1'b0;
+      rsp_flit <= '0;
+      snp_valid <= 1'b0;
+      snp_flit <= '0;
+      rel_crd <= '0;
+      dat_crd <= '0;
+    end else begin
+      // GET-OWNERSHIP
+      if (acq_valid && acq_ready) begin
+        getown_t g;
+        if (acq_flit.op != OP_GET_OWN) fail("acquire channel carries another op");
+        if (acq_apar != odd_par_addr(acq_flit.addr)) fail("get-ownership address parity");
+        g.line = acq_flit.addr[AddrW-1:LineOffW];
+        g.txn = acq_flit.txn;
+        getown_q.push_back(g);
+      end
+      acq_ready <= chance(acq_ready_pct);
+
+      // serve get-ownerships line by line in arrival order
+      for (int k = 0; k < getown_q.size(); k++) begin
+        int line;
+        bit older;
+        line = int'(getown_q[k].line);
+        older = 1'b0;
+        for (int j = 0; j < k; j++) if (int'(getown_q[j].line) == line) older = 1'b1;
+        if (!older && (owner[line] == OWN_NONE) && !snoop_out[line]) begin
+          rsp_t r;
+          owner[line] = OWN_BRIDGE;
+          r.due = now + $urandom_range(4, grant_lat_max);
+          r.flit = '0;
+          r.flit.op = OP_GRANT;
+          r.flit.txn = getown_q[k].txn;
+          r.flit.addr = {getown_q[k].line, 6'd0};
+          rsp_q.push_back(r);
+          getown_q.delete(k);
+          break;
+        end
+      end
+
+      // RELEASE CLASS
+      if (rel_valid && rel_ready) begin
+        int line;
+        rel_credit--;
+        rel_return_q.push_back(now + crd_loop);
+        if (!rel_flit.rel_class) fail("release-class flag missing");
+        if (rel_apar != odd_par_addr(rel_flit.addr)) fail("release-class address parity");
+        line = int'(rel_flit.addr[AddrW-1:LineOffW]);
+        if (rel_flit.op == OP_RELEASE) begin
+          if (owner[line] != OWN_BRIDGE) fail($sformatf("release of line %0h not owned", line));
+          else release_line(line);
+        end else if (rel_flit.op == OP_WR_LINE) begin
+          wl_t w;
+          w.flit = rel_flit;
+          w.apar = rel_apar;
+          wl_q.push_back(w);
+        end else begin
+          fail("release channel carries another op");
+        end
+      end
+      rel_ready <= chance(rel_ready_pct) && (rel_credit > 1);
+
+      // DATA OUT
+      if (dato_valid && dato_ready) begin
+        dat_credit--;
+        dat_return_q.push_back(now + crd_loop);
+        for (int i = 0; i < HalfBytes; i++) begin
+          if (dato_par[i] != odd_par8(dato_data[8*i+:8])) fail("DAT out data parity");
+        end
+        if (!beat0_held) begin
+          if (dato_hdr.beat != 1'b0) fail("DAT out beat 1 without beat 0");
+          beat0_data = dato_data;
+          beat0_txn = dato_hdr.txn;
+          beat0_held = 1'b1;
+        end else begin
+          if (dato_hdr.beat != 1'b1) fail("DAT out beat 0 twice");
+          if (dato_hdr.txn != beat0_txn) fail("DAT out beats of one line differ in txn");
+          beat_data_q.push_back({dato_data, beat0_data});
+          dat_txn_q.push_back(beat0_txn);
+          beat0_held = 1'b0;
+        end
+      end
+      dato_ready <= chance(dat_ready_pct) && (dat_credit > 1);
+
+      // pair write-lines with their data in order
+      if ((wl_q.size() != 0) && (beat_data_q.size() != 0)) begin
+        wl_t w;
+        logic [LineW-1:0] d;
+        int line;
+        int covered[$];
+        rsp_t r;
+        w = wl_q.pop_front();
+        d = beat_data_q.pop_front();
+        if (dat_txn_q.pop_front() != w.flit.txn) fail("DAT out txn differs from its write-line");
+        line = int'(w.flit.addr[AddrW-1:LineOffW]);
+        if (owner[line] != OWN_BRIDGE) begin
+          fail($sformatf("write-line to line %0h not owned by the bridge", line));
+        end
+        apply_wline(w.flit, d, covered);
+        release_line(line);
+        r.due = (last_wack_due >= now + 4) ? last_wack_due + 1 : now + $urandom_range(4, wack_lat_max);
+        last_wack_due = r.due;
+        r.flit = '0;
+        r.flit.op = OP_WR_ACK;
+        r.flit.txn = w.flit.txn;
+        r.flit.domain = w.flit.domain;
+        r.flit.seq = w.flit.seq;
+        r.flit.mask = LineBytes'(wack_count);  // testbench bookkeeping only
+        foreach (covered[k]) wack_cover[wack_count].push_back(covered[k]);
+        wack_count++;
+        rsp_q.push_back(r);
+      end
+
+      // RESPONSES, at most one a cycle
+      rsp_valid <= 1'b0;
+      for (int k = 0; k < rsp_q.size(); k++) begin
+        if (rsp_q[k].due <= int'(now)) begin
+          rsp_valid <= 1'b1;
+          rsp_flit <= rsp_q[k].flit;
+          if (rsp_q[k].flit.op == OP_WR_ACK) begin
+            for (int j = 0; j < wack_cover[int'(rsp_q[k].flit.mask)].size(); j++) begin
+              ents[wack_cover[int'(rsp_q[k].flit.mask)][j]].acked = 1'b1;
+            end
+            rsp_q[k].flit.mask = '0;
+            rsp_flit <= rsp_q[k].flit;
+          end
+          rsp_q.delete(k);
+          break;
+        end
+      end
+
+      // CACHE REQUESTS AND SNOOPS
+      if (chance(snoop_pct)) begin
+        int line;
+        line = $urandom_range(NumLines - 1);
+        if ((owner[line] == OWN_BRIDGE) && !snoop_out[line]) begin
+          ckb_flit_t s;
+          s = '0;
+          s.op = OP_SNP_INV;
+          s.txn = TxnW'(snoop_tag++);
+          s.addr = {LineAddrW'(line), 6'd0};
+          snoop_out[line] = 1'b1;
+          snp_send_q.push_back(s);
+          snoops_sent++;
+        end else if ((owner[line] == OWN_NONE) && !snoop_out[line]) begin
+          owner[line] = OWN_CPU;
+          cpu_until[line] = now + $urandom_range(2, 12);
+        end
+      end
+      for (int line = 0; line < NumLines; line++) begin
+        if ((owner[line] == OWN_CPU) && (int'(now) >= cpu_until[line])) owner[line] = OWN_NONE;
+      end
+      if (snp_valid && snp_ready) begin
+        snp_rec_t rec;
+        rec.txn = snp_flit.txn;
+        rec.sent = now;
+        rec.timed = 1'b0;
+        rec.stalls = 0;
+        snp_rec_q.push_back(rec);
+        snp_valid <= 1'b0;
+      end
+      if ((!snp_valid || snp_ready) && (snp_send_q.size() != 0)) begin
+        snp_flit <= snp_send_q.pop_front();
+        snp_valid <= 1'b1;
+      end
+      // the bound holds while the response channel takes flits, so stalled cycles are not counted
+      if (srsp_valid && !srsp_ready) begin
+        for (int k = 0; k < snp_rec_q.size(); k++) snp_rec_q[k].stalls++;
+      end
+      if (srsp_valid && (snp_rec_q.size() != 0) && !snp_rec_q[0].timed) begin
+        snp_rec_q[0].timed = 1'b1;
+        if (int'(now) - snp_rec_q[0].sent - snp_rec_q[0].stalls > 6) begin
+          fail($sformatf("snoop response after %0d cycles", int'(now) - snp_rec_q[0].sent));
+        end
+      end
+      if (srsp_valid && srsp_ready) begin
+        int line;
+        snp_rec_t rec;
+        rec = snp_rec_q.pop_front();
+        if (srsp_flit.op != OP_SNP_RSP) fail("SRSP op");
+        if (int'(srsp_flit.txn) != rec.txn) fail("SRSP txn out of order");
+        line = int'(srsp_flit.addr[AddrW-1:LineOffW]);
+        if (!snoop_out[line]) fail("SRSP for a line without a snoop");
+        if (!srsp_flit.pending) begin
+          returned_seen++;
+          if (owner[line] != OWN_BRIDGE) fail($sformatf("RETURNED for line %0h not owned", line));
+          snoop_out[line] = 1'b0;
+          owner[line] = OWN_CPU;
+          cpu_until[line] = now + $urandom_range(2, 12);
+        end else if (owner[line] == OWN_BRIDGE) begin
+          snoop_wait_rel[line] = 1'b1;
+        end else begin
+          snoop_out[line] = 1'b0;
+          owner[line] = OWN_CPU;
+          cpu_until[line] = now + $urandom_range(2, 12);
+        end
+      end
+      srsp_ready <= chance(srsp_ready_pct);
+
+      // CREDITS
+      while ((rel_return_q.size() != 0) && (rel_return_q[0] <= int'(now))) begin
+        void'(rel_return_q.pop_front());
+        rel_credit++;
+      end
+      while ((dat_return_q.size() != 0) && (dat_return_q[0] <= int'(now))) begin
+        void'(dat_return_q.pop_front());
+        dat_credit++;
+      end
+      rel_crd <= CrdW'(rel_credit);
+      dat_crd <= CrdW'(dat_credit);
+    end
+  end
+
+  // a release-class message ends the bridge's ownership and completes a waiting snoop
+  task automatic release_line(int line);
+    owner[line] = OWN_NONE;
+    if (snoop_wait_rel[line]) begin
+      snoop_wait_rel[line] = 1'b0;
+      snoop_out[line] = 1'b0;
+      owner[line] = OWN_CPU;
+      cpu_until[line] = now + $urandom_range(2, 12);
+    end
+  endtask
+
+  // B CHECK
+  always @(posedge clk) begin
+    if (rst_n) begin
+      b_ready <= NumPorts'(chance(bready_pct));
+      if (b_valid[0] && b_ready[0]) begin
+        int id;
+        int burst;
+        id = int'(b_id[0]);
+        if (b_expect[id].size() == 0) begin
+          fail($sformatf("B for ID %0d with no burst outstanding", id));
+        end else begin
+          burst = b_expect[id].pop_front();
+          if (b_resp[0] != bursts[burst].resp) begin
+            fail($sformatf("burst %0d ID %0d: B %s, expected %s", burst, id, b_resp[0].name(),
+                           bursts[burst].resp.name()));
+          end
+          for (int k = 0; k < bursts[burst].entries.size(); k++) begin
+            int e;
+            e = bursts[burst].entries[k];
+            if (ents[e].is_write && !ents[e].acked) begin
+              fail($sformatf("burst %0d: B before write %0d is acknowledged", burst, e));
+            end
+          end
+          bursts_done++;
+        end
+      end
+    end
+  end
+
+  // FAULTS
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int i = 0; i < 4; i++) begin
+        if (fault[i].valid) fail($sformatf("unexpected fault %s index %0d", fault[i].code.name(),
+                                           fault[i].index));
+      end
+    end
+  end
+
+  // SETTINGS
+  task automatic settings();
+    if (!$value$plusargs("test=%s", test_name)) test_name = "main";
+    num_bursts = 400;
+    snoop_pct = 0;
+    null_pct = 5;
+    drop_pct = 0;
+    partial_pct = 30;
+    merge_pct = 20;
+    num_ids = 4;
+    grant_lat_max = 60;
+    wack_lat_max = 60;
+    bready_pct = 80;
+    acq_ready_pct = 90;
+    rel_ready_pct = 90;
+    dat_ready_pct = 90;
+    srsp_ready_pct = 100;
+    rel_pool = 32;
+    dat_pool = 64;
+    crd_loop = 20;
+    dmode = DMODE_PER_ID;
+    case (test_name)
+      "main": ;
+      "snoop": begin
+        snoop_pct = 30;
+        srsp_ready_pct = 90;
+      end
+      "perport": begin
+        dmode = DMODE_PER_PORT;
+        snoop_pct = 10;
+      end
+      "relaxed": begin
+        dmode = DMODE_RELAXED;
+        merge_pct = 0;
+        snoop_pct = 10;
+        drop_pct = 5;
+      end
+      "merge": begin
+        merge_pct = 80;
+        partial_pct = 80;
+        num_ids = 2;
+        snoop_pct = 20;
+      end
+      "stress": begin
+        num_bursts = 1500;
+        snoop_pct = 40;
+        num_ids = 8;
+        grant_lat_max = 120;
+        bready_pct = 40;
+        rel_ready_pct = 50;
+        dat_ready_pct = 50;
+        srsp_ready_pct = 70;
+        crd_loop = 60;
+      end
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+  endtask
+
+  // MAIN
+  initial begin
+    settings();
+    rst_n = 1'b0;
+    now = 0;
+    errors = 0;
+    link_up = 1'b0;
+    flush = 1'b0;
+    flush_force = 1'b0;
+    dom_fail_clr = '0;
+    tick = 1'b0;
+    timeout_limit = 8'd0;
+    inj = '0;
+    retry_max = 4'd4;
+    dmode_vec = {NumPorts{dmode}};
+    rel_credit = rel_pool;
+    dat_credit = dat_pool;
+    for (int t = 0; t < 256; t++) tag_owner[t] = -1;
+    for (int i = 0; i < 64; i++) last_line_of_id[i] = -1;
+    for (int l = 0; l < NumLines; l++) begin
+      owner[l] = OWN_NONE;
+      snoop_out[l] = 1'b0;
+      snoop_wait_rel[l] = 1'b0;
+    end
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(posedge clk);
+    link_up = 1'b1;
+    gen_bursts();
+    fork
+      begin
+        wait (bursts_done == num_bursts);
+        repeat (50) @(posedge clk);
+      end
+      begin
+        repeat (200 * num_bursts + 20000) @(posedge clk);
+        fail($sformatf("time-out with %0d of %0d bursts answered", bursts_done, num_bursts));
+      end
+    join_any
+    disable fork;
+    if (!flush_done) fail("engine not idle at the end");
+    if (port_idle != '1) fail("burst slots still busy at the end");
+    for (int d = 0; d < NumDom; d++) begin
+      if (dom_pend[d].size() != 0) fail($sformatf("domain %0d has %0d writes never visible", d,
+                                                  dom_pend[d].size()));
+    end
+    $display("wr %s: bursts %0d, write-lines %0d, merged %0d, snoops %0d, returned %0d",
+             test_name, bursts_done, writes_seen, merged_seen, snoops_sent, returned_seen);
+    if (errors == 0) $display("wr %s: 1 passed, 0 failed", test_name);
+    else $display("wr %s: 0 passed, 1 failed (%0d errors)", test_name, errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,371 @@
+// Entry intake: same-line compare, tracker and slot allocation, buffer writes and merges.
+module ckb_wr_alloc
+  import ckb_pkg::*;
+  import ckb_wr_pkg::*;
+#(
+    parameter int unsigned NumPorts = 1,
+    parameter int unsigned NumTrk = NumWrTrk,
+    localparam int unsigned TrkIdxW = (NumTrk > 1) ? $clog2(NumTrk) : 1,
+    localparam int unsigned RowAddrW = TrkIdxW + 1
+) (
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+
+    input  logic                          wline_valid_i,
+    output logic                          wline_ready_o,
+    input  ckb_wline_t                    wline_i,
+
+    // ORDERING
+    output logic          [    PortW-1:0] entry_port_o,
+    output logic          [   AxiIdW-1:0] entry_id_o,
+    input  logic          [     DomW-1:0] entry_dom_i,
+    input  logic                          entry_ordered_i,
+    input  logic          [     SeqW-1:0] look_seq_i,
+    input  logic                          look_tail_live_i,
+    input  logic          [  TrkIdxW-1:0] look_tail_i,
+    output logic                          link_valid_o,
+    output logic          [  TrkIdxW-1:0] link_trk_o,
+    output logic          [     DomW-1:0] link_dom_o,
+    output logic                          link_ordered_o,
+    output logic                          fail_valid_o,
+    output logic          [     DomW-1:0] fail_dom_o,
+    input  logic          [   NumDom-1:0] dom_failed_i,
+
+    // TRACKER TABLE
+    input  ckb_trk_info_t                 info_i         [NumTrk],
+    input  logic          [   NumTrk-1:0] busy_i,
+    input  logic          [   NumTrk-1:0] line_tail_i,
+    input  logic          [   NumTrk-1:0] mergeable_i,
+    input  logic          [   NumTrk-1:0] freed_i,
+    output logic                          alloc_valid_o,
+    output logic          [  TrkIdxW-1:0] alloc_idx_o,
+    output ckb_trk_info_t                 alloc_info_o,
+    output logic                          alloc_wait_o,
+    output logic          [  TrkIdxW-1:0] alloc_wait_idx_o,
+    output logic          [   NumTrk-1:0] alloc_onehot_o,
+    output logic                          merge_start_o,
+    output logic          [  TrkIdxW-1:0] merge_idx_o,
+    output logic          [  WrSlotW-1:0] merge_slot_o,
+    output logic                          merge_done_o,
+    output logic          [   NumTrk-1:0] hold_o,         // keep out of commit selection
+
+    // BURST TABLE
+    output ckb_slot_evt_t                 evt_o,
+    input  logic                          free_slot_valid_i,
+    input  logic          [  WrSlotW-1:0] free_slot_i,
+    input  logic          [  WrSlotW-1:0] cur_slot_i     [NumPorts],
+
+    // WRITE BUFFER
+    output logic                          wr_en_o,
+    output logic          [ RowAddrW-1:0] wr_addr_o,
+    output logic          [  BufRowW-1:0] wr_data_o,
+    output logic                          rd_claim_o,
+    output logic                          rd_en_o,
+    output logic          [ RowAddrW-1:0] rd_addr_o,
+    input  logic          [  BufRowW-1:0] rd_data_i,
+
+    input  logic                          flush_i,
+    output logic                          busy_o
+);
+
+  typedef enum logic [2:0] {
+    E2_ACT  = 3'd0,
+    E2_ROW1 = 3'd1,
+    E2_WAIT1 = 3'd2,
+    E2_WAIT2 = 3'd3,
+    E2_RD0  = 3'd4,
+    E2_RD1  = 3'd5,
+    E2_WR1  = 3'd6
+  } e2_state_e;
+
+  // STAGE E1: COMPARE
+  logic e1_valid_q;
+  ckb_wline_t e1_q;
+  logic e1_move;
+  logic [NumTrk-1:0] compare;
+  logic [NumTrk-1:0] tail_onehot;
+
+  assign wline_ready_o = !e1_valid_q || e1_move;
+  assign entry_port_o = e1_q.port;
+  assign entry_id_o = e1_q.id;
+
+  for (genvar t = 0; t < NumTrk; t++) begin : g_cmp
+    assign compare[t] = busy_i[t] && (info_i[t].laddr == e1_q.laddr);
+    assign tail_onehot[t] = (look_tail_i == TrkIdxW'(t));
+  end
+
+  // STAGE E2: ACT
+  logic e2_valid_q;
+  e2_state_e e2_state_q;
+  ckb_wline_t e2_q;
+  logic [NumTrk-1:0] match_q;
+  logic [NumTrk-1:0] cand_q;
+  logic [DomW-1:0] e2_dom_q;
+  logic e2_ordered_q;
+  logic [SeqW-1:0] e2_seq_q;
+  logic e2_tail_live_q;
+  logic [TrkIdxW-1:0] e2_tail_q;
+  logic [TrkIdxW-1:0] free_trk_q;
+  logic free_trk_valid_q;
+  logic [TrkIdxW-1:0] e2_trk_q;  // tracker written or merged into
+  logic e2_done;
+
+  assign e1_move = e1_valid_q && (!e2_valid_q || e2_done);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      e1_valid_q <= 1'b0;
+      e1_q <= '0;
+      match_q <= '0;
+      cand_q <= '0;
+      e2_dom_q <= '0;
+      e2_ordered_q <= 1'b0;
+      e2_seq_q <= '0;
+      e2_tail_live_q <= 1'b0;
+      e2_tail_q <= '0;
+    end else begin
+      if (wline_valid_i && wline_ready_o) begin
+        e1_valid_q <= 1'b1;
+        e1_q <= wline_i;
+      end else if (e1_move) begin
+        e1_valid_q <= 1'b0;
+      end
+      // recomputed every cycle, so the value used by E2 is from the cycle it moved
+      if (!e2_valid_q || e2_done) begin
+        match_q <= compare;
+        cand_q <= (e1_valid_q && entry_ordered_i && look_tail_live_i &&
+                   (e1_q.kind == WL_WRITE)) ? (compare & tail_onehot) : '0;
+        e2_dom_q <= entry_dom_i;
+        e2_ordered_q <= entry_ordered_i;
+        e2_seq_q <= look_seq_i;
+        e2_tail_live_q <= look_tail_live_i;
+        e2_tail_q <= look_tail_i;
+      end
+    end
+  end
+
+  // free tracker, after this cycle's allocation
+  logic [NumTrk-1:0] free_onehot;
+  logic [TrkIdxW-1:0] free_idx;
+  logic free_any;
+
+  ckb_wr_pick #(
+      .N     (NumTrk),
+      .Rotate(1'b0)
+  ) u_free_pick (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (~busy_i & ~alloc_onehot_o),
+      .advance_i(1'b0),
+      .onehot_o (free_onehot),
+      .idx_o    (free_idx),
+      .valid_o  (free_any)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_trk_q <= '0;
+      free_trk_valid_q <= 1'b0;
+    end else begin
+      free_trk_q <= free_idx;
+      free_trk_valid_q <= free_any;
+    end
+  end
+
+  // ACT DECISION
+  logic act;
+  logic is_write, as_drop, merge_ok, need_slot, slot_ok, trk_ok, stall;
+  logic [WrSlotW-1:0] slot;
+  logic [NumTrk-1:0] wait_vec;
+  logic [NumTrk-1:0] wait_onehot;
+  logic [TrkIdxW-1:0] wait_idx;
+  logic wait_any;
+
+  assign act = e2_valid_q && (e2_state_q == E2_ACT);
+  assign is_write = (e2_q.kind == WL_WRITE);
+  assign as_drop = (e2_q.kind == WL_DROP) ||
+      (is_write && (flush_i || (e2_ordered_q && dom_failed_i[e2_dom_q])));
+  assign merge_ok = is_write && !as_drop && (cand_q != '0) && mergeable_i[e2_tail_q] &&
+      !freed_i[e2_tail_q];
+  assign need_slot = e2_q.first;
+  assign slot_ok = !need_slot || free_slot_valid_i;
+  assign slot = e2_q.first ? free_slot_i : cur_slot_i[(NumPorts > 1) ? e2_q.port : '0];
+  assign trk_ok = !is_write || as_drop || merge_ok || free_trk_valid_q;
+  assign stall = act && (!slot_ok || !trk_ok);
+
+  // the youngest busy tracker of the line, still there next cycle
+  assign wait_vec = match_q & busy_i & line_tail_i & ~freed_i;
+
+  ckb_wr_pick #(
+      .N     (NumTrk),
+      .Rotate(1'b0)
+  ) u_wait_pick (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (wait_vec),
+      .advance_i(1'b0),
+      .onehot_o (wait_onehot),
+      .idx_o    (wait_idx),
+      .valid_o  (wait_any)
+  );
+
+  logic do_alloc, do_merge, do_simple;
+
+  assign do_alloc = act && !stall && is_write && !as_drop && !merge_ok;
+  assign do_merge = act && !stall && merge_ok;
+  assign do_simple = act && !stall && (!is_write || as_drop);
+
+  // E2 SEQUENCE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      e2_valid_q <= 1'b0;
+      e2_state_q <= E2_ACT;
+      e2_q <= '0;
+      e2_trk_q <= '0;
+    end else begin
+      if (e1_move) begin
+        e2_valid_q <= 1'b1;
+        e2_state_q <= E2_ACT;
+        e2_q <= e1_q;
+      end else if (e2_done) begin
+        e2_valid_q <= 1'b0;
+        e2_state_q <= E2_ACT;
+      end else if (e2_valid_q) begin
+        unique case (e2_state_q)
+          E2_ACT: begin
+            if (do_alloc) begin
+              e2_state_q <= E2_ROW1;
+              e2_trk_q <= free_trk_q;
+            end else if (do_merge) begin
+              e2_state_q <= E2_WAIT1;
+              e2_trk_q <= e2_tail_q;
+            end
+          end
+          E2_WAIT1: e2_state_q <= E2_WAIT2;
+          E2_WAIT2: e2_state_q <= E2_RD0;
+          E2_RD0: e2_state_q <= E2_RD1;
+          E2_RD1: e2_state_q <= E2_WR1;
+          default: e2_state_q <= E2_ACT;
+        endcase
+      end
+    end
+  end
+
+  assign e2_done = e2_valid_q && (do_simple || (e2_state_q == E2_ROW1) || (e2_state_q == E2_WR1));
+
+  // TRACKER TABLE
+  assign alloc_valid_o = do_alloc;
+  assign alloc_idx_o = free_trk_q;
+  assign alloc_wait_o = wait_any;
+  assign alloc_wait_idx_o = wait_idx;
+
+  always_comb begin
+    alloc_info_o = '0;
+    alloc_info_o.laddr = e2_q.laddr;
+    alloc_info_o.apar = e2_q.apar;
+    alloc_info_o.slot = slot;
+    alloc_info_o.domain = e2_dom_q;
+    alloc_info_o.seq = e2_seq_q;
+    alloc_info_o.ordered = e2_ordered_q;
+  end
+
+  for (genvar t = 0; t < NumTrk; t++) begin : g_alloc_onehot
+    assign alloc_onehot_o[t] = do_alloc && (free_trk_q == TrkIdxW'(t));
+  end
+
+  assign merge_start_o = do_merge;
+  assign merge_idx_o = do_merge ? e2_tail_q : e2_trk_q;
+  assign merge_slot_o = slot;
+  assign merge_done_o = e2_valid_q && (e2_state_q == E2_WR1);
+  assign hold_o = cand_q & {NumTrk{act && slot_ok}};
+
+  assign link_valid_o = do_alloc;
+  assign link_trk_o = free_trk_q;
+  assign link_dom_o = e2_dom_q;
+  assign link_ordered_o = e2_ordered_q;
+
+  assign fail_valid_o = do_simple && e2_ordered_q && (e2_q.kind != WL_NULL);
+  assign fail_dom_o = e2_dom_q;
+
+  // BURST TABLE
+  logic merge_other;
+
+  assign merge_other = do_merge && (info_i[e2_tail_q].slot != slot);
+
+  always_comb begin
+    evt_o = '0;
+    evt_o.valid = act && !stall;
+    evt_o.first = e2_q.first;
+    evt_o.last = e2_q.last;
+    evt_o.port = e2_q.port;
+    evt_o.id = e2_q.id;
+    evt_o.slot = slot;
+    evt_o.open_line = do_alloc || merge_other;
+    evt_o.err = as_drop && !((e2_q.kind == WL_DROP) && (e2_q.resp == AXI_RESP_DECERR));
+    evt_o.decerr = as_drop && (e2_q.kind == WL_DROP) && (e2_q.resp == AXI_RESP_DECERR);
+    evt_o.merge_old = merge_other;
+    evt_o.old_slot = info_i[e2_tail_q].slot;
+    evt_o.domain = info_i[e2_tail_q].domain;
+    evt_o.seq = info_i[e2_tail_q].seq;
+  end
+
+  // WRITE BUFFER
+  logic [BufRowW-1:0] new_row0, new_row1, merged_row;
+  logic merge_half;
+
+  assign new_row0 = {e2_q.mask[0+:HalfBytes], e2_q.lpar[0+:HalfBytes], e2_q.data[0+:HalfW]};
+  assign new_row1 = {
+    e2_q.mask[HalfBytes+:HalfBytes], e2_q.lpar[HalfBytes+:HalfBytes], e2_q.data[HalfW+:HalfW]
+  };
+  assign merge_half = (e2_state_q == E2_WR1);
+
+  // new bytes, mask and lane parity replace the old ones lane by lane
+  always_comb begin
+    logic [BufRowW-1:0] fresh;
+    fresh = merge_half ? new_row1 : new_row0;
+    merged_row = rd_data_i;
+    for (int unsigned i = 0; i < HalfBytes; i++) begin
+      if (fresh[RowMaskLsb+i]) begin
+        merged_row[RowDataLsb+8*i+:8] = fresh[RowDataLsb+8*i+:8];
+        merged_row[RowParLsb+i] = fresh[RowParLsb+i];
+        merged_row[RowMaskLsb+i] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    wr_en_o = 1'b0;
+    wr_addr_o = '0;
+    wr_data_o = new_row0;
+    if (do_alloc) begin
+      wr_en_o = 1'b1;
+      wr_addr_o = {free_trk_q, 1'b0};
+      wr_data_o = new_row0;
+    end else if (e2_valid_q && (e2_state_q == E2_ROW1)) begin
+      wr_en_o = 1'b1;
+      wr_addr_o = {e2_trk_q, 1'b1};
+      wr_data_o = new_row1;
+    end else if (e2_valid_q && ((e2_state_q == E2_RD1) || (e2_state_q == E2_WR1))) begin
+      wr_en_o = 1'b1;
+      wr_addr_o = {e2_trk_q, merge_half};
+      wr_data_o = merged_row;
+    end
+  end
+
+  assign rd_claim_o = e2_valid_q &&
+      ((e2_state_q == E2_WAIT1) || (e2_state_q == E2_WAIT2) || (e2_state_q == E2_RD0));
+  assign rd_en_o = e2_valid_q && ((e2_state_q == E2_RD0) || (e2_state_q == E2_RD1));
+  assign rd_addr_o = {e2_trk_q, (e2_state_q == E2_RD1)};
+
+  assign busy_o = e1_valid_q || e2_valid_q;
+
+  // ASSERTIONS
+  `include "ckb_assert.svh"
+  `CKB_ASSERT(a_alloc_free, do_alloc |-> !busy_i[free_trk_q])
+  `CKB_ASSERT(a_wait_onehot, $onehot0(wait_vec))
+  `CKB_ASSERT(a_wline_known, wline_valid_i |-> !$isunknown({wline_i.kind, wline_i.first,
+      wline_i.last, wline_i.port, wline_i.id}))
+  `CKB_ASSERT(a_write_mask, (wline_valid_i && (wline_i.kind == WL_WRITE)) |-> (wline_i.mask != '0))
+  `CKB_ASSERT(a_merge_claims_port, rd_en_o |-> $past(rd_claim_o))
+
+endmodule
