@@ -261,17 +261,23 @@ module ckb_regs
   logic pslverr_d, pslverr_q;
 
   // READ MUX
-  logic [31:0] port_word;
+  logic [31:0] shadow_word;
+  logic [31:0] active_word;
+  logic [31:0] inj_word;
   logic [31:0] read_word;
 
   always_comb begin
-    port_word = '0;
+    shadow_word = '0;
+    active_word = '0;
     for (int unsigned p = 0; p < NumPorts; p++) begin
       if (sel_port == PortIdxW'(p)) begin
-        port_word = field_word(sel_active ? active_cfg_i[p] : shadow_q[p], sel_field, sel_win);
+        shadow_word = field_word(shadow_q[p], sel_field, sel_win);
+        active_word = field_word(active_cfg_i[p], sel_field, sel_win);
       end
     end
   end
+
+  assign inj_word = {15'd0, inj_bit_q, 4'd0, inj_point_q};
 
   always_comb begin
     read_word = '0;
@@ -296,14 +302,10 @@ module ckb_regs
         read_word[15:8] = fault_first_i.index;
         read_word[31] = fault_first_i.valid;
       end
-      SEL_INJ_CTRL: begin
-        read_word[3:0]  = inj_point_q;
-        read_word[16:8] = inj_bit_q;
-        read_word[31]   = inj_armed_i;
-      end
+      SEL_INJ_CTRL: read_word = {inj_armed_i, inj_word[30:0]};
       SEL_DOM_FAILED_LO: read_word = dom_failed_i[31:0];
       SEL_DOM_FAILED_HI: read_word = dom_failed_i[63:32];
-      SEL_PORT: read_word = port_word;
+      SEL_PORT: read_word = sel_active ? active_word : shadow_word;
       default: read_word = '0;
     endcase
   end
@@ -329,6 +331,24 @@ module ckb_regs
   end
 
   // WRITES
+  // The merge starts from the written register alone, so status inputs and the active
+  // configuration stay off the write path.
+  logic [31:0] write_old;
+
+  always_comb begin
+    unique case (sel)
+      SEL_RETRY_MAX: write_old = 32'(glb_q.retry_max);
+      SEL_FLUSH_LIMIT: write_old = 32'(glb_q.flush_limit);
+      SEL_TIMEOUT: write_old = 32'(glb_q.timeout_limit);
+      SEL_TICK_DIV: write_old = 32'(glb_q.tick_div);
+      SEL_FAULT_PROMOTE: write_old = promote_q;
+      SEL_FAULT_IRQ_EN: write_old = irq_en_q;
+      SEL_INJ_CTRL: write_old = inj_word;
+      SEL_PORT: write_old = shadow_word;
+      default: write_old = '0;
+    endcase
+  end
+
   always_comb begin
     logic [31:0] merged;
     ckb_port_cfg_t cfg;
@@ -346,7 +366,7 @@ module ckb_regs
     inj_arm_d = 1'b0;
     fault_clr_d = '0;
     dom_fail_clr_d = '0;
-    merged = strobe_merge(read_word, pwdata_i, pstrb_i);
+    merged = strobe_merge(write_old, pwdata_i, pstrb_i);
     cfg = shadow_q[0];
 
     if (write_commit) begin
