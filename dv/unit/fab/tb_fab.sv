@@ -151,6 +151,9 @@ module tb_fab;
       .obs_wack_o      (obs_wack)
   );
 
+  // The safety unit adds two cycles on the way to the fault pins, within the budget of eight.
+  localparam int FaultLatencyMax = 6;
+
   // SCOREBOARD STATE
   int errors = 0;
   int cycle = 0;
@@ -336,7 +339,7 @@ module tb_fab;
     foreach (fault_log[i]) begin
       if (fault_log[i].port == port && fault_log[i].code == code && fault_log[i].cycle >= since) begin
         found = 1;
-        if (fault_log[i].cycle - since > 8)
+        if (fault_log[i].cycle - since > FaultLatencyMax)
           fail($sformatf("%s: fault late by %0d cycles", what, fault_log[i].cycle - since));
         if (fault_log[i].index != index)
           fail($sformatf("%s: index %0d, expected %0d", what, fault_log[i].index, index));
@@ -812,6 +815,266 @@ module tb_fab;
     if (!link_up) fail("link did not come back");
   endtask
 
+
+  // RANDOM TRAFFIC
+  // A fabric model that returns random credits and sends inbound flits only on credits it holds,
+  // and engine models that keep the handshake rules. Pool counts and class order come from a
+  // model kept here, one cycle behind the credit pins as the port registers them.
+  logic rand_on = 1'b0;
+  int m_pool[4];  // acquire, release, DAT out, SRSP
+  logic [3:0] m_crd_q = '0;  // credit pulses seen at the last edge
+  int m_given[4];
+  int m_sent[4];
+  int m_rel_run = 0;
+  int m_last_acq = -1;  // 0 write engine, 1 read engine
+  ckb_flit_t exp_rel[$];
+  ckb_flit_t exp_wr[$];
+  ckb_flit_t exp_rd[$];
+  ckb_flit_t exp_srsp[$];
+  logic [HalfW-1:0] exp_dato[$];
+  ckb_flit_t exp_snp[$];
+  ckb_flit_t exp_rsp[$];
+  logic [HalfW-1:0] exp_dati[$];
+  int fab_held[3];  // SNP, RSP, DAT in credits held by the fabric model
+  int rand_checks = 0;
+
+  always @(posedge clk) begin
+    if (rand_on) begin
+      logic [3:0] sent;
+      logic acq_elig;
+      logic rel_elig;
+      sent[0] = (wr_acq_valid && wr_acq_ready) || (rd_acq_valid && rd_acq_ready);
+      sent[1] = rel_valid && rel_ready;
+      sent[2] = dato_valid && dato_ready;
+      sent[3] = srsp_valid && srsp_ready;
+      if (rel_crd != CrdW'(m_pool[1]))
+        fail($sformatf("rel_crd_o %0d, model %0d", rel_crd, m_pool[1]));
+      if (dat_crd != CrdW'(m_pool[2]))
+        fail($sformatf("dat_crd_o %0d, model %0d", dat_crd, m_pool[2]));
+      for (int k = 0; k < 4; k++) begin
+        if (sent[k] && m_pool[k] == 0) fail($sformatf("pool %0d sent without a credit", k));
+      end
+      // class order
+      acq_elig = (wr_acq_valid || rd_acq_valid) && m_pool[0] > 0;
+      rel_elig = rel_valid && m_pool[1] > 0;
+      if (acq_elig && !rel_elig && !sent[0]) fail("eligible acquire flit not sent");
+      if (rel_elig && m_rel_run < 8 && !sent[1]) fail("eligible release flit not sent first");
+      if (rel_elig && acq_elig && m_rel_run == 8 && !sent[0]) fail("starvation bound missed");
+      if (sent[1] && acq_elig) m_rel_run++;
+      if (sent[0]) m_rel_run = 0;
+      if (m_rel_run > 8) fail("more than 8 release flits ahead of an eligible acquire flit");
+      if (wr_acq_valid && wr_acq_ready) begin
+        if (rd_acq_valid && m_last_acq == 0) fail("acquire round robin skipped the read engine");
+        m_last_acq = 0;
+        exp_wr.push_back(wr_acq_flit);
+      end
+      if (rd_acq_valid && rd_acq_ready) begin
+        if (wr_acq_valid && m_last_acq == 1) fail("acquire round robin skipped the write engine");
+        m_last_acq = 1;
+        exp_rd.push_back(rd_acq_flit);
+      end
+      if (sent[1]) exp_rel.push_back(rel_flit);
+      if (sent[2]) exp_dato.push_back(dato_data);
+      if (sent[3]) exp_srsp.push_back(srsp_flit);
+      for (int k = 0; k < 4; k++) begin
+        m_pool[k] += int'(m_crd_q[k]) - int'(sent[k]);
+        m_sent[k] += int'(sent[k]);
+      end
+      m_crd_q <= {fab_srsp_crd, fab_dato_crd, fab_req_crd[1], fab_req_crd[0]};
+      for (int k = 0; k < 4; k++) m_given[k] += int'(m_crd_q[k]);
+      // pins
+      if (fab_req_valid) begin
+        ckb_flit_t got;
+        ckb_flit_t want;
+        got = fab_req_flit;
+        if (fab_req_par != gen_par(fab_req_flit)) fail("REQ parity wrong in random traffic");
+        case (got.op)
+          OP_RELEASE, OP_WR_LINE: begin
+            want = exp_rel.pop_front();
+            want.rel_class = 1'b1;
+          end
+          OP_GET_OWN: want = exp_wr.pop_front();
+          default: want = exp_rd.pop_front();
+        endcase
+        if (got != want) fail($sformatf("REQ flit %h, expected %h", got, want));
+      end
+      if (fab_dato_valid) begin
+        if (fab_dato_data != exp_dato.pop_front()) fail("DAT out order");
+      end
+      if (fab_srsp_valid) begin
+        if (fab_srsp_flit != exp_srsp.pop_front()) fail("SRSP order");
+        if (fab_srsp_par != gen_par(fab_srsp_flit)) fail("SRSP parity");
+      end
+      // inbound delivery
+      if (snp_valid && snp_ready) begin
+        if (snp_flit != exp_snp.pop_front()) fail("SNP order");
+      end
+      if (rsp_valid) begin
+        ckb_flit_t want_rsp;
+        want_rsp = exp_rsp.pop_front();
+        if (rsp_flit != want_rsp) fail($sformatf("RSP order: %h, expected %h", rsp_flit, want_rsp));
+      end
+      if (dati_valid) begin
+        if (dati_data != exp_dati.pop_front()) fail("DAT in order");
+        if (dati_perr) fail("DAT in parity error on clean data");
+      end
+      if (fab_snp_crd) fab_held[0]++;
+      if (fab_rsp_crd) fab_held[1]++;
+      if (fab_dati_crd) fab_held[2]++;
+      rand_checks++;
+    end
+  end
+
+  function automatic ckb_flit_t rand_flit(input ckb_op_e op);
+    ckb_flit_t flit = '0;
+    flit.op   = op;
+    flit.txn  = 8'($urandom());
+    flit.addr = {34'($urandom()) ^ {2'b0, 32'($urandom())}, 6'b0};
+    if (op == OP_WR_LINE) begin
+      flit.mask = {$urandom(), $urandom()};
+      flit.domain = 6'($urandom());
+      flit.seq = 8'($urandom());
+      flit.ordered = 1'($urandom());
+    end
+    return flit;
+  endfunction
+
+  task automatic test_random_traffic(input int cycles, input int credit_pct, input int valid_pct);
+    int faults_before;
+    int outstanding;
+    logic [4:0] took;
+    faults_before = fault_log.size();
+    for (int k = 0; k < 4; k++) begin
+      m_given[k] = 0;
+      m_sent[k]  = 0;
+    end
+    m_pool[0] = dut.acq_crd;
+    m_pool[1] = rel_crd;
+    m_pool[2] = dat_crd;
+    m_pool[3] = dut.srsp_crd;
+    m_crd_q = '0;
+    m_rel_run = 0;
+    // start from the credits the port has granted and not seen used
+    fab_held[0] = int'(dut.u_snp_crd.held_q);
+    fab_held[1] = int'(dut.u_rsp_crd.held_q);
+    fab_held[2] = int'(dut.u_dati_crd.held_q);
+    rand_on = 1'b1;
+    took = '0;
+    for (int c = 0; c < cycles + 200; c++) begin
+      logic more;
+      more = (c < cycles);
+      @(negedge clk);
+      // engines: a taken flit is replaced or withdrawn, an untaken one is held
+      if (took[0]) rel_valid = 1'b0;
+      if (took[1]) wr_acq_valid = 1'b0;
+      if (took[2]) rd_acq_valid = 1'b0;
+      if (took[3]) dato_valid = 1'b0;
+      if (took[4]) srsp_valid = 1'b0;
+      if (more && !rel_valid && $urandom_range(0, 99) < valid_pct) begin
+        rel_valid = 1'b1;
+        rel_flit  = rand_flit($urandom_range(0, 1) ? OP_WR_LINE : OP_RELEASE);
+        rel_apar  = odd_par_addr(rel_flit.addr);
+      end
+      if (more && !wr_acq_valid && $urandom_range(0, 99) < valid_pct) begin
+        wr_acq_valid = 1'b1;
+        wr_acq_flit  = rand_flit(OP_GET_OWN);
+        wr_acq_apar  = odd_par_addr(wr_acq_flit.addr);
+      end
+      if (more && !rd_acq_valid && $urandom_range(0, 99) < valid_pct) begin
+        rd_acq_valid = 1'b1;
+        rd_acq_flit  = rand_flit(OP_RD_ONCE);
+        rd_acq_apar  = odd_par_addr(rd_acq_flit.addr);
+      end
+      if (more && !dato_valid && $urandom_range(0, 99) < valid_pct) begin
+        dato_valid = 1'b1;
+        dato_hdr   = '{rsvd: 6'd0, err: 1'b0, beat: 1'($urandom()), txn: 8'($urandom())};
+        dato_data  = {8{$urandom()}};
+        dato_par   = gen_par(dato_data);
+      end
+      if (more && !srsp_valid && $urandom_range(0, 99) < valid_pct) begin
+        srsp_valid = 1'b1;
+        srsp_flit  = rand_flit(OP_SNP_RSP);
+      end
+      // fabric: credits up to 64 outstanding, inbound flits on held credits
+      fab_req_crd[0] = more && (m_pool[0] + int'(m_crd_q[0]) + 1 <= 64) &&
+          ($urandom_range(0, 99) < credit_pct);
+      fab_req_crd[1] = more && (m_pool[1] + int'(m_crd_q[1]) + 1 <= 64) &&
+          ($urandom_range(0, 99) < credit_pct);
+      fab_dato_crd = more && (m_pool[2] + int'(m_crd_q[2]) + 1 <= 64) &&
+          ($urandom_range(0, 99) < credit_pct);
+      fab_srsp_crd = more && (m_pool[3] + int'(m_crd_q[3]) + 1 <= 64) &&
+          ($urandom_range(0, 99) < credit_pct);
+      snp_ready = $urandom_range(0, 99) < 60;
+      fab_snp_valid = 1'b0;
+      fab_rsp_valid = 1'b0;
+      fab_dati_valid = 1'b0;
+      if (more && fab_held[0] > 0 && $urandom_range(0, 99) < 50) begin
+        fab_snp_valid = 1'b1;
+        fab_snp_flit  = rand_flit(OP_SNP_INV);
+        fab_snp_par   = gen_par(fab_snp_flit);
+        exp_snp.push_back(fab_snp_flit);
+        fab_held[0]--;
+      end
+      if (more && fab_held[1] > 0 && $urandom_range(0, 99) < 50) begin
+        fab_rsp_valid = 1'b1;
+        fab_rsp_flit  = rand_flit(OP_GRANT);
+        fab_rsp_par   = gen_par(fab_rsp_flit);
+        exp_rsp.push_back(fab_rsp_flit);
+        fab_held[1]--;
+      end
+      if (more && fab_held[2] > 0 && $urandom_range(0, 99) < 50) begin
+        fab_dati_valid = 1'b1;
+        fab_dati_hdr   = {6'd0, 1'b0, 1'($urandom()), 8'($urandom())};
+        fab_dati_hpar  = {odd_par8(fab_dati_hdr[15:8]), odd_par8(fab_dati_hdr[7:0])};
+        fab_dati_data  = {8{$urandom()}};
+        fab_dati_dpar  = gen_par(fab_dati_data);
+        exp_dati.push_back(fab_dati_data);
+        fab_held[2]--;
+      end
+      #0.1;
+      took = {
+        srsp_valid && srsp_ready,
+        dato_valid && dato_ready,
+        rd_acq_valid && rd_acq_ready,
+        wr_acq_valid && wr_acq_ready,
+        rel_valid && rel_ready
+      };
+    end
+    @(negedge clk);
+    if (took[0]) rel_valid = 1'b0;
+    if (took[1]) wr_acq_valid = 1'b0;
+    if (took[2]) rd_acq_valid = 1'b0;
+    if (took[3]) dato_valid = 1'b0;
+    if (took[4]) srsp_valid = 1'b0;
+    snp_ready = 1'b1;
+    step(20);
+    rand_on = 1'b0;
+    fab_req_crd = '0;
+    fab_dato_crd = 1'b0;
+    fab_srsp_crd = 1'b0;
+    outstanding = int'(rel_valid) + int'(wr_acq_valid) + int'(rd_acq_valid) + int'(dato_valid) +
+        int'(srsp_valid);
+    if (exp_rel.size() + exp_wr.size() + exp_rd.size() + exp_dato.size() + exp_srsp.size() != 0)
+      fail("outbound flits taken but never driven");
+    if (exp_snp.size() + exp_rsp.size() + exp_dati.size() != 0) fail("inbound flits lost");
+    if (fab_held[0] != 8 || fab_held[1] != 16 || fab_held[2] != 16)
+      fail($sformatf(
+           "fabric holds %0d/%0d/%0d credits after draining, expected 8/16/16",
+           fab_held[0],
+           fab_held[1],
+           fab_held[2]
+           ));
+    if (fault_log.size() != faults_before) fail("fault during clean random traffic");
+    if (m_sent[0] + m_sent[1] < cycles / 4) fail("random traffic sent too few REQ flits");
+    $display(
+        "random traffic: %0d acquire, %0d release, %0d DAT out, %0d SRSP flits, %0d still valid",
+        m_sent[0], m_sent[1], m_sent[2], m_sent[3], outstanding);
+    // leave the engines idle again with the handshake kept
+    give_credits(4, 4, 4, 4);
+    finish_valids();
+    step(4);
+  endtask
+
   initial begin
     idle_inputs();
     link_en = 1'b0;
@@ -823,10 +1086,13 @@ module tb_fab;
     test_priority();
     test_req_parity();
     test_inbound();
+    test_random_traffic(3000, 60, 70);
+    test_random_traffic(3000, 95, 95);
     test_protocol();
     test_injection();
     test_link_loss();
     step(5);
+    if (cycle < 500) fail($sformatf("only %0d cycles ran", cycle));
     if (errors == 0) $display("tb_fab: 1 passed, 0 failed");
     else $display("tb_fab: 0 passed, 1 failed (%0d errors)", errors);
     $finish;

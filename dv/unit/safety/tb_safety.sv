@@ -450,6 +450,7 @@ module tb_safety;
     test_injection();
     test_watchdog();
     step(5);
+    if (cycle < 3000) fail($sformatf("only %0d cycles ran", cycle));
     if (errors == 0) $display("tb_safety: 1 passed, 0 failed");
     else $display("tb_safety: 0 passed, 1 failed (%0d errors)", errors);
     $finish;
