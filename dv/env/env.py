@@ -1,3 +1,4 @@
+import logging
 import os
 import random
 from collections import deque
@@ -20,6 +21,10 @@ DATA_BYTES = 32
 ID_COUNT = 64
 FAULT_REPORT_LIMIT = 16
 HANG_CYCLES = 20000
+
+
+def _quiet_filter(record):
+    return record.levelno >= logging.WARNING
 
 
 def pause_generator(rng, probability):
@@ -202,6 +207,7 @@ class X1Env:
         self.b_sink = AxiBSink(bus.write.b, dut.clk, **reset)
         self.ar_source = AxiARSource(bus.read.ar, dut.clk, **reset)
         self.r_sink = AxiRSink(bus.read.r, dut.clk, **reset)
+        logging.getLogger("cocotb.apb_host.s_apb").addFilter(_quiet_filter)
         self.apb = ApbMaster(ApbBus.from_prefix(dut, "s_apb"), dut.clk)
         self.apb.return_int = True
         for channel in (self.aw_source, self.w_source, self.b_sink, self.ar_source, self.r_sink):
@@ -437,10 +443,12 @@ class X1Env:
             handle.injected_w = first_w + w_par_beat
             value, strobe = wdata[w_par_beat]
             lanes = [lane for lane in range(DATA_BYTES) if (strobe >> lane) & 1] or [0]
-            self.dut.inj_w_index.value = handle.injected_w
-            self.dut.inj_wdata_par.value = (1 << self.rng.choice(lanes)) if w_par == "data" else 0
-            self.dut.inj_wstrb_par.value = (1 << self.rng.randrange(4)) if w_par == "strobe" else 0
-            self.dut.inj_wlast_par.value = 1 if w_par == "last" else 0
+            # The register kind leaves the pins alone: the bridge's own injection flips the beat.
+            if w_par != "register":
+                self.dut.inj_w_index.value = handle.injected_w
+                self.dut.inj_wdata_par.value = (1 << self.rng.choice(lanes)) if w_par == "data" else 0
+                self.dut.inj_wstrb_par.value = (1 << self.rng.randrange(4)) if w_par == "strobe" else 0
+                self.dut.inj_wlast_par.value = 1 if w_par == "last" else 0
 
         aw = self.aw_source._transaction_obj()
         aw.awid = awid

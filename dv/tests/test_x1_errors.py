@@ -97,3 +97,44 @@ async def ar_control_parity_is_fatal(dut):
     assert not fatal.expect.answered
     await safe_state_round_trip(env)
     await env.finish()
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def dat_in_data_parity(dut):
+    env = X1Env(dut, seed=46)
+    await env.start()
+
+    # A data bit flipped on the fabric: the piece ends SLVERR with the data and parity as received
+    flip = env.fabric.inject_flip("dati", 77)
+    bad = env.read(arid=2, addr=0x10_0000, length=2)
+    bad.allowed_resp = {bm.SLVERR}
+    bad.bad_parity_ok = True
+    bad.check_data = False
+    await bad.wait()
+    env.expect_fault(bm.FC_DATI_PAR, flip["done"] + 1)
+    lane = 77 // 8
+    seen = (bad.rdata[0] >> (8 * lane)) & 0xFF
+    if seen != env.home.read_line(0x10_0000)[lane] ^ (1 << (77 % 8)):
+        env.error(f"R byte {lane} is {seen:#04x}, not the flipped byte as received")
+    env.read(arid=2, addr=0x10_0040, length=2)
+    await env.finish()
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def injection_register_flips_w(dut):
+    env = X1Env(dut, seed=47)
+    await env.start()
+
+    # Point 1 (W), bit 3: the next W beat reaches the parity check with a wrong bit
+    await env.reg_write(bm.REG_INJ_CTRL, (1 << 31) | (3 << 8) | 1)
+    state = await env.reg_read(bm.REG_STATE)
+    if not (state >> 7) & 1:
+        env.error(f"STATE {state:#x} does not show the injection armed")
+    bad = env.write(awid=9, addr=0x20_0000, length=2, w_par_beat=0, w_par="register")
+    await bad.wait()
+    state = await env.reg_read(bm.REG_STATE)
+    if (state >> 7) & 1:
+        env.error(f"STATE {state:#x} still shows the injection armed after the flip")
+    await env.clear_failed_domains([9])
+    env.write(awid=9, addr=0x20_0040, length=2)
+    await env.finish()

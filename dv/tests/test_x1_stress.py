@@ -82,3 +82,43 @@ async def cpus_contend_for_dma_lines(dut):
         await env.wait_all()
     await env.fabric.wait_for(lambda: all(cpu.idle() for cpu in cpus), 20000, "CPU programs")
     await env.finish()
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def flow_limits_stop_aw_and_ar(dut):
+    env = X1Env(dut, seed=54, backpressure=0, gaps=0)
+    await env.start()
+
+    # 64 lines waiting for W data stop AW: 32 bursts of two lines are taken, the rest wait
+    env.w_source.pause = True
+    for number in range(40):
+        env.write(awid=number % 4, addr=0x10_0000 + 128 * number, length=4)
+    await ClockCycles(dut.clk, 300)
+    accepted = dut.aw_count.value.to_unsigned()
+    if accepted != 32:
+        env.error(f"{accepted} AW taken with W held back, 32 expected")
+    env.w_source.pause = False
+    await env.wait_all()
+
+    # 512 W beats owed stop AW: two 256-beat bursts are taken, the third waits
+    base = dut.aw_count.value.to_unsigned()
+    env.w_source.pause = True
+    for number in range(3):
+        env.write(awid=5, addr=0x20_0000 + 0x1000 * number, length=256, size=0)
+    await ClockCycles(dut.clk, 300)
+    accepted = dut.aw_count.value.to_unsigned() - base
+    if accepted != 2:
+        env.error(f"{accepted} long AW taken with W held back, 2 expected")
+    env.w_source.pause = False
+    await env.wait_all()
+
+    # 512 R beats owed stop AR
+    env.r_sink.pause = True
+    for number in range(3):
+        env.read(arid=6, addr=0x30_0000 + 0x1000 * number, length=256, size=0)
+    await ClockCycles(dut.clk, 300)
+    accepted = dut.ar_count.value.to_unsigned()
+    if accepted != 2:
+        env.error(f"{accepted} long AR taken with R held back, 2 expected")
+    env.r_sink.pause = False
+    await env.finish()
