@@ -127,9 +127,34 @@ module ckb_fe
   ckb_fe_ax_t ar;
   logic rbeats_idle;
 
+  ckb_fe_win_t [NumWin-1:0] win_q;
+  logic accept_en_q, accept_open;
+
   logic [BurstCntW-1:0] wbursts_q;
   ckb_fault_t b_fault, r_fault, r_fault_pend_q;
   logic [4:0] inj_fire;
+
+  // WINDOWS
+  // Windows are registered, and a burst leaves the ingress slice only after the enable has been
+  // high for two cycles, so the first burst after a configuration change sees the new windows.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_q <= '0;
+      accept_en_q <= 1'b0;
+    end else begin
+      for (int w = 0; w < NumWin; w++) begin
+        win_q[w].en <= cfg_i.win[w].en;
+        win_q[w].base <= cfg_i.win[w].base;
+        win_q[w].target <= cfg_i.win[w].target;
+        for (int unsigned j = 0; j < WinBaseW; j++) begin
+          win_q[w].mask[j] <= (j + WinGranW) >= 32'(cfg_i.win[w].size_log2);
+        end
+      end
+      accept_en_q <= accept_en_i;
+    end
+  end
+
+  assign accept_open = accept_en_i && accept_en_q;
 
   // AW
   ckb_fe_ax #(
@@ -156,8 +181,9 @@ module ckb_fe
       .addr_par_i      (awaddr_par_i),
       .ctl_par_i       (awctl_par_i),
       .accept_en_i     (accept_en_i),
+      .accept_open_i   (accept_open),
       .safe_i          (safe_i),
-      .win_i           (cfg_i.win),
+      .win_i           (win_q),
       .head_valid_o    (aw_head_valid),
       .head_len_o      (aw_head_len),
       .head_pieces_m1_o(aw_head_pieces_m1),
@@ -247,8 +273,9 @@ module ckb_fe
       .addr_par_i      (araddr_par_i),
       .ctl_par_i       (arctl_par_i),
       .accept_en_i     (accept_en_i),
+      .accept_open_i   (accept_open),
       .safe_i          (safe_i),
-      .win_i           (cfg_i.win),
+      .win_i           (win_q),
       .head_valid_o    (ar_head_valid),
       .head_len_o      (ar_head_len),
       .head_pieces_m1_o(ar_head_pieces_m1),

@@ -29,15 +29,16 @@ module ckb_fe_ax
     input  logic [AxiCtlBytes-1:0] ctl_par_i,
 
     // ACCEPTANCE
-    input  logic                    accept_en_i,
-    input  logic                    safe_i,
-    input  ckb_win_t [  NumWin-1:0] win_i,
-    output logic                    head_valid_o,      // burst waiting at the slice output
-    output logic     [ AxiLenW-1:0] head_len_o,
-    output logic     [LineCntW-1:0] head_pieces_m1_o,
-    output logic                    head_mute_o,       // will never be answered
-    input  logic                    room_i,            // flow limits allow the head
-    output logic                    accept_o,
+    input  logic                       accept_en_i,       // pins
+    input  logic                       accept_open_i,     // slice output
+    input  logic                       safe_i,
+    input  ckb_fe_win_t [  NumWin-1:0] win_i,
+    output logic                       head_valid_o,      // burst waiting at the slice output
+    output logic        [ AxiLenW-1:0] head_len_o,
+    output logic        [LineCntW-1:0] head_pieces_m1_o,
+    output logic                       head_mute_o,       // will never be answered
+    input  logic                       room_i,            // flow limits allow the head
+    output logic                       accept_o,
 
     // CHECKED BURST
     output logic       out_valid_o,
@@ -68,7 +69,6 @@ module ckb_fe_ax
   logic inj_hit, inj_fired_q;
   logic accept;
 
-  logic [WinBaseW-1:0] win_mask_q[NumWin];  // address bits 39:12 that a window compares
   logic [NumWin-1:0] win_hit;
   logic [$clog2(NumWin)-1:0] win_sel;
   logic [WinBaseW-1:0] page, xpage;
@@ -166,22 +166,12 @@ module ckb_fe_ax
           head_burst, head_len)
   );
 
-  assign accept = head_valid && room_i && accept_en_i && (!out_valid_q || out_ready_i);
+  assign accept = head_valid && room_i && accept_open_i && (!out_valid_q || out_ready_i);
   assign accept_o = accept;
 
   // WINDOWS
   for (genvar w = 0; w < NumWin; w++) begin : g_win
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        win_mask_q[w] <= '0;
-      end else begin
-        for (int unsigned j = 0; j < WinBaseW; j++) begin
-          win_mask_q[w][j] <= (j + WinGranW) >= 32'(win_i[w].size_log2);
-        end
-      end
-    end
-
-    assign win_hit[w] = win_i[w].en && (((page ^ win_i[w].base) & win_mask_q[w]) == '0);
+    assign win_hit[w] = win_i[w].en && (((page ^ win_i[w].base) & win_i[w].mask) == '0);
   end
 
   assign page = head.addr[AddrW-1:WinGranW];
@@ -197,7 +187,7 @@ module ckb_fe_ax
 
   assign miss = (win_hit == '0);
   assign xpage = miss ? page :
-      ((page & ~win_mask_q[win_sel]) | (win_i[win_sel].target & win_mask_q[win_sel]));
+      ((page & ~win_i[win_sel].mask) | (win_i[win_sel].target & win_i[win_sel].mask));
   assign xaddr = {xpage, head.addr[WinGranW-1:0]};
 
   // Translation keeps the carried address parity and flips it by the changed bits
@@ -277,7 +267,7 @@ module ckb_fe_ax
 
   `include "ckb_assert.svh"
   `CKB_ASSERT_HANDSHAKE(a_out, out_valid_o, out_ready_i, out_o)
-  `CKB_ASSERT(a_no_accept_when_closed, accept |-> accept_en_i)
+  `CKB_ASSERT(a_no_accept_when_closed, accept |-> accept_open_i)
   `CKB_ASSERT_KNOWN(a_fault_known, fault_o.valid)
 
 endmodule

@@ -27,6 +27,14 @@ package ckb_fe_pkg;
     ckb_burst_e burst;  // reserved codes and bad WRAP lengths walk as INCR
   } ckb_fe_ax_t;
 
+  // Registered window with its compare mask over address bits 39:12
+  typedef struct packed {
+    logic en;
+    logic [WinBaseW-1:0] mask;
+    logic [WinBaseW-1:0] base;
+    logic [WinBaseW-1:0] target;
+  } ckb_fe_win_t;
+
   // Place of one W beat in its line
   typedef struct packed {
     ckb_fe_act_e act;
