@@ -16,8 +16,13 @@ module fe_bench
 
   // CLOCK AND RESET
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #1 clk = !clk;
+  logic rst_n = 1'b1;
+
+  // Reset falls before the first clock edge so every flop sees its edge
+  initial begin
+    #1 rst_n = 1'b0;
+    #2 forever #1 clk = !clk;
+  end
 
   int errors = 0;
   assign errors_o = errors;
@@ -160,8 +165,12 @@ module fe_bench
   );
 
   int wrap_lens[4] = '{1, 3, 7, 15};
+  logic full_rate = 0;
+  longint cycle = 0;
+  longint w_first = -1, w_last = -1;
+  int   w_beats = 0;
   logic hold_w = 0;
-  int accepts = 0;
+  int   accepts = 0;
   logic w_inj_next = 0;
   logic awready_q, wready_q, arready_q;
   logic b_ready_q, r_ready_q;
@@ -504,8 +513,8 @@ module fe_bench
     ax_t b;
     forever begin
       @(negedge clk);
-      if (awvalid && awready_q) awvalid = 0;
-      if (!awvalid && aw_q.size() > 0 && ($urandom % 100) < 80) begin
+      if ((awvalid && awready_q) || !rst_n) awvalid = 0;
+      if (rst_n && !awvalid && aw_q.size() > 0 && (full_rate || ($urandom % 100) < 80)) begin
         b = aw_q.pop_front();
         awvalid = 1;
         awid = b.id;
@@ -535,8 +544,8 @@ module fe_bench
     wbeat_t beat;
     forever begin
       @(negedge clk);
-      if (wvalid && wready_q) wvalid = 0;
-      if (!wvalid && w_q.size() > 0 && !hold_w && ($urandom % 100) < 85) begin
+      if ((wvalid && wready_q) || !rst_n) wvalid = 0;
+      if (rst_n && !wvalid && w_q.size() > 0 && !hold_w && (full_rate || ($urandom % 100) < 85)) begin
         beat = w_q.pop_front();
         if (w_inj_next) begin
           beat.inj   = 1;
@@ -563,8 +572,8 @@ module fe_bench
     ax_t b;
     forever begin
       @(negedge clk);
-      if (arvalid && arready_q) arvalid = 0;
-      if (!arvalid && ar_q.size() > 0 && ($urandom % 100) < 80) begin
+      if ((arvalid && arready_q) || !rst_n) arvalid = 0;
+      if (rst_n && !arvalid && ar_q.size() > 0 && (full_rate || ($urandom % 100) < 80)) begin
         b = ar_q.pop_front();
         arvalid = 1;
         arid = b.id;
@@ -590,8 +599,8 @@ module fe_bench
     shown = 0;
     forever begin
       @(negedge clk);
-      if (b_valid && b_ready_q) b_valid = 0;
-      if (!b_valid && b_drive_q.size() > 0 && ($urandom % 100) < 70) begin
+      if ((b_valid && b_ready_q) || !rst_n) b_valid = 0;
+      if (rst_n && !b_valid && b_drive_q.size() > 0 && (full_rate || ($urandom % 100) < 70)) begin
         b_t b;
         b = b_drive_q.pop_front();
         b_valid = 1;
@@ -604,8 +613,8 @@ module fe_bench
   task automatic drive_r();
     forever begin
       @(negedge clk);
-      if (r_valid && r_ready_q) r_valid = 0;
-      if (!r_valid && r_drive_q.size() > 0 && ($urandom % 100) < 80) begin
+      if ((r_valid && r_ready_q) || !rst_n) r_valid = 0;
+      if (rst_n && !r_valid && r_drive_q.size() > 0 && (full_rate || ($urandom % 100) < 80)) begin
         r_t r;
         r = r_drive_q.pop_front();
         r_valid = 1;
@@ -777,6 +786,59 @@ module fe_bench
   end
 
   // TEST STEPS
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n && wvalid && wready) begin
+      if (w_first < 0) w_first = cycle;
+      w_last = cycle;
+      w_beats++;
+    end
+  end
+
+  task automatic check_ready_low(input string step);
+    if (awready !== 0 || wready !== 0 || arready !== 0 || b_ready !== 0 || r_ready !== 0 ||
+        bvalid !== 0 || rvalid !== 0 || wline_valid !== 0 || rline_valid !== 0) begin
+      $error("%s: ready or valid high in reset", step);
+      errors++;
+    end
+  endtask
+
+  task automatic reset_mid_traffic();
+    ax_t b;
+    for (int i = 0; i < 40; i++) begin
+      write_burst(rand_burst(0), $urandom % 4, 0, -1);
+      read_burst(rand_burst(0));
+    end
+    repeat (150) @(posedge clk);
+    @(negedge clk);
+    rst_n = 0;
+    aw_q.delete();
+    w_q.delete();
+    ar_q.delete();
+    exp_wl.delete();
+    exp_rl.delete();
+    b_drive_q.delete();
+    b_exp_q.delete();
+    r_drive_q.delete();
+    r_exp_q.delete();
+    b_in_count  = 0;
+    b_out_count = 0;
+    r_in_count  = 0;
+    r_out_count = 0;
+    repeat (3) begin
+      @(posedge clk);
+      check_ready_low("reset in traffic");
+    end
+    @(negedge clk);
+    for (int c = 0; c < 32; c++) begin
+      exp_fault[c]  = 0;
+      seen_fault[c] = 0;
+    end
+    rst_n = 1;
+    both(mk(1, 40'h00_000C_0000, 2 * Parts - 1, BusLog2, 1), 0);
+    wait_idle();
+    check_faults("reset in traffic");
+  endtask
 
   always @(posedge clk) begin
     if (rst_n && dut.u_aw.accept_o) accepts++;
@@ -883,7 +945,11 @@ module fe_bench
     win[0] = '{en: 1, size_log2: 40, base: 0, target: 0};
     for (int w = 1; w < 4; w++) win[w] = '{en: 0, size_log2: 12, base: 0, target: 0};
     apply_windows();
-    repeat (3) @(posedge clk);
+    repeat (3) begin
+      @(posedge clk);
+      check_ready_low("reset");
+    end
+    @(negedge clk);
     rst_n = 1;
     fork
       drive_aw();
@@ -1099,6 +1165,30 @@ module fe_bench
     end
     wait_idle();
     check_faults("random");
+
+    // Full rate: one W beat per cycle, a line every 64 / bus-bytes cycles
+    full_rate = 1;
+    ready_pct = 100;
+    repeat (5) @(posedge clk);
+    w_first = -1;
+    w_beats = 0;
+    for (int i = 0; i < 64; i++) begin
+      write_burst(mk(0, 40'h00_000D_0000 + 40'(i * 64), Parts - 1, BusLog2, 1), 0, 0, -1);
+    end
+    for (int i = 0; i < 16; i++) begin
+      write_burst(mk(0, 40'h00_000E_0000 + 40'(i * 256), 4 * Parts - 1, BusLog2, 1), 0, 0, -1);
+    end
+    wait_idle();
+    if (w_last - w_first + 1 > w_beats + 4) begin
+      $error("W took %0d cycles for %0d beats", w_last - w_first + 1, w_beats);
+      errors++;
+    end
+    $display("%m: %0d W beats in %0d cycles at full rate", w_beats, w_last - w_first + 1);
+    full_rate = 0;
+    ready_pct = 70;
+    check_faults("full rate");
+
+    reset_mid_traffic();
 
     $display("%m: %0d write entries, %0d read pieces, %0d B, %0d R, %0d errors", wl_seen, rl_seen,
              b_seen, r_seen, errors);
