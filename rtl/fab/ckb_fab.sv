@@ -95,7 +95,9 @@ module ckb_fab
     output ckb_obs_t         obs_wack_o     // write-ack taken
 );
 
-
+  // INBOUND BUFFERS
+  // RSP and DAT in entries are credits only. The engines take a flit every cycle, so nothing
+  // waits past the check stage and no storage is needed behind it.
   localparam int unsigned SnpDepth = 8;
   localparam int unsigned RspDepth = 16;
   localparam int unsigned DatiDepth = 16;  // beats
@@ -610,6 +612,11 @@ module ckb_fab
   `CKB_ASSERT(a_dato_valid_up, fab_dato_valid_o |-> link_up_o)
   `CKB_ASSERT(a_srsp_valid_up, fab_srsp_valid_o |-> link_up_o)
   `CKB_ASSERT(a_crd_up, (fab_snp_crd_o || fab_rsp_crd_o || fab_dati_crd_o) |-> link_up_o)
+  `CKB_COVER(c_link_lost, link_lost)
+  `CKB_COVER(c_snp_buf_full, snp_count == ($clog2(SnpDepth + 1))'(SnpDepth))
+  `CKB_COVER(c_rel_pool_full, rel_crd == CrdW'(CrdMax))
+  `CKB_COVER(c_dat_pool_full, dat_crd == CrdW'(CrdMax))
+
   // Handshakes hold only while the link is up, because a link loss empties every queue.
   `CKB_ASSERT_HANDSHAKE(a_dato_hs, dato_valid_i, dato_ready_o, dato_data_i, clk_i,
                         (rst_ni && link_ok))

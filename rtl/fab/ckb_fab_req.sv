@@ -138,6 +138,7 @@ module ckb_fab_req
   `include "ckb_assert.svh"
   `CKB_ASSERT(a_one_class, !(pick_acq && pick_rel))
   `CKB_ASSERT(a_run_range, rel_run_q <= RunW'(StarveLimit))
+  `CKB_COVER(c_starve_bound, pick_acq && rel_elig)
   `CKB_ASSERT(a_starve_bound, acq_elig && (rel_run_q == RunW'(StarveLimit)) |-> pick_acq)
   // Engines may withdraw a request while the link is down.
   `CKB_ASSERT_HANDSHAKE(a_wr_acq_hs, wr_acq_valid_i, wr_acq_ready_o, wr_acq_flit_i, clk_i,

@@ -72,7 +72,12 @@ module ckb_safety_wdog
 
   // B AFTER EVERY ACK
   always_comb begin
-    b_cnt = b_slot_ok ? slot_cnt_q[b_slot] : '0;
+    b_cnt = '0;
+    for (int unsigned slot = 0; slot < NumWrSlot; slot++) begin
+      if (b_slot == WrSlotW'(slot)) begin
+        b_cnt = slot_cnt_q[slot];
+      end
+    end
     if (wa_slot_ok && (wa_slot == b_slot) && (b_cnt != '0)) begin
       b_cnt = b_cnt - 1'b1;
     end
@@ -103,16 +108,17 @@ module ckb_safety_wdog
       end
     end
 
-    // Counts of one slot may move both ways in one cycle.
-    if (wl_slot_ok) begin
-      slot_cnt_d[wl_slot] = slot_cnt_d[wl_slot] + 1'b1;
-    end
-    if (wa_slot_ok && (slot_cnt_q[wa_slot] != '0)) begin
-      slot_cnt_d[wa_slot] = slot_cnt_d[wa_slot] - 1'b1;
-    end
-    // A B clears its slot so a forced end that skipped an ack does not stay behind.
-    if (b_slot_ok) begin
-      slot_cnt_d[b_slot] = '0;
+    // A B clears its slot, so a forced end that skipped an ack leaves nothing behind.
+    for (int unsigned slot = 0; slot < NumWrSlot; slot++) begin
+      if (b_slot_ok && (b_slot == WrSlotW'(slot))) begin
+        slot_cnt_d[slot] = '0;
+      end else if (wl_slot_ok && (wl_slot == WrSlotW'(slot))) begin
+        if (!(wa_slot_ok && (wa_slot == WrSlotW'(slot)) && (slot_cnt_q[slot] != '0))) begin
+          slot_cnt_d[slot] = slot_cnt_q[slot] + 1'b1;
+        end
+      end else if (wa_slot_ok && (wa_slot == WrSlotW'(slot)) && (slot_cnt_q[slot] != '0)) begin
+        slot_cnt_d[slot] = slot_cnt_q[slot] - 1'b1;
+      end
     end
   end
 
@@ -160,6 +166,6 @@ module ckb_safety_wdog
   `CKB_ASSERT(a_slot_in_range, obs_wrline_i.valid |-> wl_slot_ok)
   `CKB_ASSERT(a_ack_slot_in_range, obs_wack_i.valid |-> wa_slot_ok)
   `CKB_ASSERT(a_b_slot_in_range, obs_b_i.valid |-> b_slot_ok)
-  `CKB_ASSERT(a_slot_no_wrap, wl_slot_ok |-> (slot_cnt_q[wl_slot] != '1))
+  `CKB_ASSERT(a_slot_no_wrap, !(wl_slot_ok && (slot_cnt_q[wl_slot] == '1)))
 
 endmodule
