@@ -64,7 +64,7 @@ module ckb_wr_commit
 );
 
   localparam int unsigned RelDepth = 4;
-  localparam int unsigned DatLines = 2;
+  localparam int unsigned DatLines = 4;
   localparam int unsigned HeldW = 4;
   localparam int unsigned BeatW = HalfW + HalfBytes;
   localparam int unsigned LineDatW = WrSlotW + 2 * (HalfW + HalfBytes);

@@ -10,7 +10,7 @@ module tb_wr;
   localparam int unsigned NumTrk = NumWrTrk;
 `endif
   localparam int unsigned NumPorts = 1;
-  localparam int unsigned NumLines = 24;  // line pool, small so that lines collide
+  localparam int unsigned NumLines = 1024;
 
   // TEST SETTINGS
   string test_name;
@@ -21,6 +21,12 @@ module tb_wr;
   int partial_pct;
   int merge_pct;        // next burst starts on the last line of the previous one of its ID
   int num_ids;
+  int line_pool;        // lines in use, few so that they collide
+  int lines_max;
+  int valid_pct;
+  int grant_lat_min;
+  int perf_first;
+  int perf_last;
   int grant_lat_max;
   int wack_lat_max;
   int bready_pct;
@@ -197,6 +203,7 @@ module tb_wr;
   // ENTRY SOURCE
   ckb_wline_t entry_fifo[$];
   int last_line_of_id[64];
+  int next_line;
 
   function automatic ckb_wline_t make_line(int entry, int burst, int id, logic [LineAddrW-1:0] line,
                                            ckb_wline_kind_e kind, bit first, bit last);
@@ -254,11 +261,14 @@ module tb_wr;
         entry_fifo.push_back(w);
         continue;
       end
-      lines = $urandom_range(1, 3);
+      lines = $urandom_range(1, lines_max);
       if (chance(merge_pct) && (last_line_of_id[id] >= 0)) begin
         line = LineAddrW'(last_line_of_id[id]);
+      end else if (line_pool == NumLines) begin
+        line = LineAddrW'(next_line);
+        next_line = (next_line + lines_max) % NumLines;
       end else begin
-        line = LineAddrW'($urandom_range(NumLines - 1));
+        line = LineAddrW'($urandom_range(line_pool - 1));
       end
       bursts[burst] = binfo;
       for (int k = 0; k < lines; k++) begin
@@ -278,7 +288,7 @@ module tb_wr;
         end
         entry_fifo.push_back(w);
         last_line_of_id[id] = int'(line);
-        line = LineAddrW'((int'(line) + 1) % NumLines);
+        line = LineAddrW'((int'(line) + 1) % line_pool);
       end
       while (entry_fifo.size() > 8) @(posedge clk);
     end
@@ -294,7 +304,7 @@ module tb_wr;
         wline_valid <= 1'b0;
         if (wline.last) bursts[ents_burst_of_last(wline)].complete = 1'b1;
       end
-      if ((!wline_valid || wline_ready) && (entry_fifo.size() != 0) && chance(85)) begin
+      if ((!wline_valid || wline_ready) && (entry_fifo.size() != 0) && chance(valid_pct)) begin
         wline <= entry_fifo.pop_front();
         wline_valid <= 1'b1;
       end
@@ -482,7 +492,7 @@ module tb_wr;
         if (!older && (owner[line] == OWN_NONE) && !snoop_out[line]) begin
           rsp_t r;
           owner[line] = OWN_BRIDGE;
-          r.due = now + $urandom_range(4, grant_lat_max);
+          r.due = now + $urandom_range(grant_lat_min, grant_lat_max);
           r.flit = '0;
           r.flit.op = OP_GRANT;
           r.flit.txn = getown_q[k].txn;
@@ -552,8 +562,11 @@ module tb_wr;
           fail($sformatf("write-line to line %0h not owned by the bridge", line));
         end
         apply_wline(w.flit, d, covered);
+        if (perf_first < 0) perf_first = now;
+        perf_last = now;
         release_line(line);
-        r.due = (last_wack_due >= now + 4) ? last_wack_due + 1 : now + $urandom_range(4, wack_lat_max);
+        r.due = (last_wack_due >= now + grant_lat_min) ? last_wack_due + 1 :
+            now + $urandom_range(grant_lat_min, wack_lat_max);
         last_wack_due = r.due;
         r.flit = '0;
         r.flit.op = OP_WR_ACK;
@@ -587,7 +600,7 @@ module tb_wr;
       // CACHE REQUESTS AND SNOOPS
       if (chance(snoop_pct)) begin
         int line;
-        line = $urandom_range(NumLines - 1);
+        line = $urandom_range(line_pool - 1);
         if ((owner[line] == OWN_BRIDGE) && !snoop_out[line]) begin
           ckb_flit_t s;
           s = '0;
@@ -726,6 +739,12 @@ module tb_wr;
     partial_pct = 30;
     merge_pct = 20;
     num_ids = 4;
+    line_pool = 24;
+    lines_max = 3;
+    valid_pct = 85;
+    grant_lat_min = 4;
+    perf_first = -1;
+    perf_last = 0;
     grant_lat_max = 60;
     wack_lat_max = 60;
     bready_pct = 80;
@@ -768,6 +787,25 @@ module tb_wr;
         rel_ready_pct = 50;
         dat_ready_pct = 50;
         srsp_ready_pct = 70;
+        crd_loop = 60;
+      end
+      "perf": begin
+        // one ID, full unshared lines, a 60-cycle round trip and a 60-cycle credit loop
+        num_bursts = 60;
+        num_ids = 1;
+        line_pool = NumLines;
+        lines_max = 16;
+        merge_pct = 0;
+        null_pct = 0;
+        partial_pct = 0;
+        valid_pct = 100;
+        grant_lat_min = 56;
+        grant_lat_max = 56;
+        wack_lat_max = 56;
+        bready_pct = 100;
+        acq_ready_pct = 100;
+        rel_ready_pct = 100;
+        dat_ready_pct = 100;
         crd_loop = 60;
       end
       default: fail($sformatf("unknown test %s", test_name));
@@ -822,6 +860,13 @@ module tb_wr;
     end
     $display("wr %s: bursts %0d, write-lines %0d, merged %0d, snoops %0d, returned %0d",
              test_name, bursts_done, writes_seen, merged_seen, snoops_sent, returned_seen);
+    if (test_name == "perf") begin
+      real rate;
+      rate = real'(writes_seen) / real'(perf_last - perf_first + 1);
+      $display("wr perf: %0d lines in %0d cycles, %0.3f lines per cycle, %0.1f%% of 32 bytes per cycle",
+               writes_seen, perf_last - perf_first + 1, rate, rate * 200.0);
+      if (rate < 0.45) fail("full-line write rate below 90% of 32 bytes per cycle");
+    end
     if (errors == 0) $display("wr %s: 1 passed, 0 failed", test_name);
     else $display("wr %s: 0 passed, 1 failed (%0d errors)", test_name, errors);
     $finish;
