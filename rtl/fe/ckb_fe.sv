@@ -207,6 +207,7 @@ module ckb_fe
       .head_valid_i    (aw_head_valid),
       .head_len_i      (aw_head_len),
       .head_pieces_m1_i(aw_head_pieces_m1),
+      .head_mute_i     (aw_head_mute),
       .room_o          (aw_room),
       .accept_i        (aw_accept),
       .beat_taken_i    (beat_taken),

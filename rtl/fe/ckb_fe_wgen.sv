@@ -12,6 +12,7 @@ module ckb_fe_wgen
     input  logic                head_valid_i,
     input  logic [ AxiLenW-1:0] head_len_i,
     input  logic [LineCntW-1:0] head_pieces_m1_i,
+    input  logic                head_mute_i,
     output logic                room_o,
     input  logic                accept_i,
     input  logic                beat_taken_i,      // a W beat left the slice
@@ -32,6 +33,7 @@ module ckb_fe_wgen
   logic [LineCntW-1:0] lines_q;
   logic [WBeatCntW-1:0] wbeats_q;
   logic [WBeatCntW-1:0] owed_after;
+  logic counted;
 
   logic active_q;
   logic [PageOffW-1:0] cur_q, wmask_q;
@@ -51,6 +53,7 @@ module ckb_fe_wgen
   ckb_fe_beat_t beat;
 
   // FLOW COUNTERS
+  assign counted = accept_i && !head_mute_i;
   assign owed_after = wbeats_q + WBeatCntW'(head_len_i);
   assign room_o = head_valid_i && (lines_q < LineCntW'(WaitLinesMax)) &&
       (owed_after < WBeatCntW'(FlowBeatMax));
@@ -60,8 +63,8 @@ module ckb_fe_wgen
       lines_q  <= '0;
       wbeats_q <= '0;
     end else begin
-      lines_q <= lines_q + (accept_i ? head_pieces_m1_i + 1'b1 : '0) - LineCntW'(close_taken_i);
-      wbeats_q <= wbeats_q + (accept_i ? WBeatCntW'(head_len_i) + 1'b1 : '0) -
+      lines_q <= lines_q + (counted ? head_pieces_m1_i + 1'b1 : '0) - LineCntW'(close_taken_i);
+      wbeats_q <= wbeats_q + (counted ? WBeatCntW'(head_len_i) + 1'b1 : '0) -
           WBeatCntW'(beat_taken_i);
     end
   end
@@ -70,7 +73,9 @@ module ckb_fe_wgen
 
   // WALK
   assign emit = active_q && slot_ready;
-  assign last = (rem_q == '0);
+  // A burst with a corrupted control byte takes its W beats up to WLAST under one place, because
+  // its LEN cannot be trusted.
+  assign last = (rem_q == '0) || (act_q == ACT_MUTE);
   assign load = aw_valid_i && aw_ready_o;
   assign aw_ready_o = !active_q || (emit && last);
 
@@ -87,9 +92,9 @@ module ckb_fe_wgen
     endcase
   end
 
-  assign close = last || ((burst_q != AXI_BURST_FIXED) &&
+  assign close = (act_q != ACT_MUTE) && (last || ((burst_q != AXI_BURST_FIXED) &&
       ((next[PageOffW-1:LineOffW] != cur_q[PageOffW-1:LineOffW]) ||
-       ((burst_q == AXI_BURST_WRAP) && wrapped)));
+       ((burst_q == AXI_BURST_WRAP) && wrapped))));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

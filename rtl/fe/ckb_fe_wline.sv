@@ -135,8 +135,8 @@ module ckb_fe_wline
 
   // A beat moves on only together with its place in the line
   assign take = head_valid && beat_valid_i && (!beat_valid_q || beat_done);
-  assign beat_ready_o = take;
-  assign beat_taken_o = take;
+  assign beat_ready_o = take && ((beat_i.act != ACT_MUTE) || head.last);
+  assign beat_taken_o = take && (beat_i.act != ACT_MUTE);
   assign close_taken_o = take && beat_i.close;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -165,7 +165,8 @@ module ckb_fe_wline
 
   // MERGE
   for (genvar i = 0; i < LineBytes; i++) begin : g_lane
-    assign hit[i] = (place_q.part == 2'(i / StrbW)) && beat_q.strb[i%StrbW];
+    assign hit[i] = (place_q.act == ACT_DO) && (place_q.part == 2'(i / StrbW)) &&
+        beat_q.strb[i%StrbW];
     assign mask_m[i] = mask_q[i] || hit[i];
     assign lpar_m[i] = hit[i] ? !beat_q.data_par[i%StrbW] : lpar_q[i];
     assign data_m[8*i+:8] = hit[i] ? beat_q.data[8*(i%StrbW)+:8] : data_q[8*i+:8];

@@ -250,6 +250,7 @@ module fe_bench
     bit [1:0] burst;
     bit [9:0] flip;  // parity bits to flip: [4:0] address, [9:5] control
     bit [39:0] pin_xor;  // address bits the armed injection flips back inside
+    bit [7:0] pin_len_xor;  // LEN bits corrupted on the pins, parity kept
   } ax_t;
 
   typedef struct {
@@ -335,7 +336,7 @@ module fe_bench
     bit [39:0] a, na;
     bit close;
     addr_bad = (b.flip[4:0] != 0) || b.flip[8] || b.flip[9];
-    ctl_bad = b.flip[5] || b.flip[6] || b.flip[7];
+    ctl_bad = b.flip[5] || b.flip[6] || b.flip[7] || (b.pin_len_xor != 0);
     shape_bad = (b.burst == 3) || (b.size > BusLog2) ||
         (b.burst == 2 && !(b.len inside {1, 3, 7, 15})) ||
         (b.burst == 2 && (b.addr % (1 << b.size)) != 0);
@@ -451,7 +452,7 @@ module fe_bench
     int count;
     bit [39:0] first_addr;
     addr_bad = (b.flip[4:0] != 0) || b.flip[8] || b.flip[9];
-    ctl_bad = b.flip[5] || b.flip[6] || b.flip[7];
+    ctl_bad = b.flip[5] || b.flip[6] || b.flip[7] || (b.pin_len_xor != 0);
     shape_bad = (b.burst == 3) || (b.size > BusLog2) ||
         (b.burst == 2 && !(b.len inside {1, 3, 7, 15})) ||
         (b.burst == 2 && (b.addr % (1 << b.size)) != 0);
@@ -519,7 +520,7 @@ module fe_bench
         awvalid = 1;
         awid = b.id;
         awaddr = b.addr ^ b.pin_xor;
-        awlen = b.len;
+        awlen = b.len ^ b.pin_len_xor;
         awsize = b.size;
         awburst = b.burst;
         awlock = 0;
@@ -578,7 +579,7 @@ module fe_bench
         arvalid = 1;
         arid = b.id;
         araddr = b.addr ^ b.pin_xor;
-        arlen = b.len;
+        arlen = b.len ^ b.pin_len_xor;
         arsize = b.size;
         arburst = b.burst;
         arlock = 0;
@@ -918,6 +919,7 @@ module fe_bench
     b.burst = 2'(burst);
     b.flip = '0;
     b.pin_xor = '0;
+    b.pin_len_xor = '0;
     return b;
   endfunction
 
@@ -1041,6 +1043,18 @@ module fe_bench
     end
     wait_idle();
     check_faults("address and control parity");
+
+    // Corrupted LEN: W beats are taken up to WLAST and the next burst is unharmed
+    b = mk(2, 40'h00_000F_0000, 2 * Parts - 1, BusLog2, 1);
+    b.pin_len_xor = 8'h04;
+    both(b, 0);
+    both(mk(3, 40'h00_000F_1000, 2 * Parts - 1, BusLog2, 1), 0);
+    b = mk(4, 40'h00_000F_2000, 9, BusLog2, 1);
+    b.pin_len_xor = 8'h01;
+    both(b, 0);
+    both(mk(5, 40'h00_000F_3000, Parts - 1, BusLog2, 1), 0);
+    wait_idle();
+    check_faults("corrupted length");
 
     // Translation, window priority and misses
     win[0] = '{en: 1, size_log2: 20, base: 40'h00_0010_0000, target: 40'h51_2340_0000};
