@@ -60,7 +60,9 @@ class FabricLink:
         self.counts = {name: 0 for name in ("req", "dato", "srsp", "snp", "rsp", "dati", "link_up", "link_down")}
         self.trace = []
         self.record = False
-        self.on_flit = []  # callbacks (cycle, channel, message) for every flit in either direction
+        # Callbacks (cycle, channel, message) for every flit either way, with the cycle in which
+        # the flit was on the pins: a sampled flit was driven one cycle before its sampling edge.
+        self.on_flit = []
 
     # HOOKS
     def inject_flip(self, channel, bit, match=None, beat=None):
@@ -175,7 +177,7 @@ class FabricLink:
             return
         for problem in problems:
             self._error(now, f"REQ {msg}: {problem}")
-        self._trace(now, "req", msg)
+        self._trace(now - 1, "req", msg)
         if header_ok:
             self.home.send(self.agent, msg, now)
         else:
@@ -200,7 +202,7 @@ class FabricLink:
         data_ok = self._parity_ok(now, "dato", data, dpar, HALF_BYTES, f"DAT out data txn={txn} beat={beat}")
         for problem in problems:
             self._error(now, f"DAT out txn={txn}: {problem}")
-        self._trace(now, "dato", (txn, beat, err))
+        self._trace(now - 1, "dato", (txn, beat, err))
         if header_ok:
             self.home.receive_beat(self.agent, txn, beat, err, data, now, poisoned=not data_ok)
         else:
@@ -226,7 +228,7 @@ class FabricLink:
             return
         for problem in problems:
             self._error(now, f"SRSP {msg}: {problem}")
-        self._trace(now, "srsp", msg)
+        self._trace(now - 1, "srsp", msg)
         if header_ok:
             self.home.send(self.agent, msg, now)
         else:
