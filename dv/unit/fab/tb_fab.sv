@@ -1,5 +1,7 @@
 // Directed testbench for the fabric port: link, credits, class priority, parity and injection.
 module tb_fab;
+  timeunit 1ns; timeprecision 1ps;
+
   import ckb_pkg::*;
 
   logic clk = 1'b0;
@@ -1075,6 +1077,61 @@ module tb_fab;
     step(4);
   endtask
 
+  // Reset in mid-traffic, then a request in the first cycle after reset. The port must hold it
+  // until the link is up again and credits have come back.
+  task automatic test_reset_mid_traffic();
+    int prior_snp;
+    int sent_at;
+    give_credits(10, 10, 10, 10);
+    rel_valid = 1'b1;
+    rel_flit = make_flit(OP_RELEASE, 5, 40'h5000);
+    rel_apar = odd_par_addr(rel_flit.addr);
+    wr_acq_valid = 1'b1;
+    wr_acq_flit = make_flit(OP_GET_OWN, 6, 40'h6000);
+    wr_acq_apar = odd_par_addr(wr_acq_flit.addr);
+    fab_snp_valid = 1'b1;
+    fab_snp_flit = make_flit(OP_SNP_INV, 7, 40'h7000);
+    fab_snp_par = gen_par(fab_snp_flit);
+    step();
+    fab_snp_valid = 1'b0;
+    rst_n = 1'b0;
+    #0.1;
+    if (fab_req_valid || fab_link_req || rel_ready || wr_acq_ready || snp_valid)
+      fail($sformatf(
+           "outputs active at once in reset: %b%b%b%b%b",
+           fab_req_valid,
+           fab_link_req,
+           rel_ready,
+           wr_acq_ready,
+           snp_valid
+           ));
+    idle_inputs();
+    step(3);
+    // the fabric sees the request fall and drops its acknowledge
+    fab_link_ack = 1'b0;
+    rst_n = 1'b1;
+    rel_valid = 1'b1;
+    rel_flit = make_flit(OP_RELEASE, 8, 40'h8000);
+    rel_apar = odd_par_addr(rel_flit.addr);
+    #0.1;
+    if (rel_ready) fail("request accepted in the first cycle after reset");
+    prior_snp = snp_crd_pulses;
+    step(4);
+    if (rel_crd != 0 || dat_crd != 0) fail("credits survived reset");
+    if (!fab_link_req) fail("request not raised after reset");
+    fab_link_ack = 1'b1;
+    step(30);
+    if (snp_crd_pulses != prior_snp + 8) fail("snoop credits not granted after reset");
+    if (fab_req_valid) fail("flit sent without credits after reset");
+    req_log.delete();
+    fab_req_crd[1] = 1'b1;
+    step();
+    fab_req_crd[1] = 1'b0;
+    finish_valids();
+    step(2);
+    if (req_log.size() != 1 || req_log[0].txn != 8'd8) fail("held request not sent after reset");
+  endtask
+
   initial begin
     idle_inputs();
     link_en = 1'b0;
@@ -1091,6 +1148,7 @@ module tb_fab;
     test_protocol();
     test_injection();
     test_link_loss();
+    test_reset_mid_traffic();
     step(5);
     if (cycle < 500) fail($sformatf("only %0d cycles ran", cycle));
     if (errors == 0) $display("tb_fab: 1 passed, 0 failed");

@@ -1,5 +1,7 @@
 // Testbench for the safety unit: fault collection against a reference model, injection, watchdog.
 module tb_safety;
+  timeunit 1ns; timeprecision 1ps;
+
   import ckb_pkg::*;
 
   localparam int unsigned NumSrc = 16;
