@@ -2,45 +2,44 @@
 module ckb_order_chain
   import ckb_pkg::*;
 #(
-    parameter int unsigned NumPorts = 1,
-    parameter int unsigned NumTrk = NumWrTrk,
-    localparam int unsigned TrkIdxW = (NumTrk > 1) ? $clog2(NumTrk) : 1
+    parameter  int unsigned NumPorts = 1,
+    parameter  int unsigned NumTrk   = NumWrTrk,
+    localparam int unsigned TrkIdxW  = (NumTrk > 1) ? $clog2(NumTrk) : 1
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  ckb_dmode_e [NumPorts-1:0] dmode_i,
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input ckb_dmode_e [NumPorts-1:0] dmode_i,
 
     // DOMAIN OF AN ENTRY
-    input  logic       [   PortW-1:0] entry_port_i,
-    input  logic       [  AxiIdW-1:0] entry_id_i,
-    output logic       [    DomW-1:0] entry_dom_o,
-    output logic                      entry_ordered_o,
-    output logic       [    DomW-1:0] entry_key_o,      // per-ID domain, also the B order key
+    input  logic [ PortW-1:0] entry_port_i,
+    input  logic [AxiIdW-1:0] entry_id_i,
+    output logic [  DomW-1:0] entry_dom_o,
+    output logic              entry_ordered_o,
 
     // TAIL AND SEQUENCE OF A DOMAIN
-    input  logic       [    DomW-1:0] look_dom_i,
-    output logic       [    SeqW-1:0] look_seq_o,
-    output logic                      look_tail_live_o,
-    output logic       [ TrkIdxW-1:0] look_tail_o,
+    input  logic [   DomW-1:0] look_dom_i,
+    output logic [   SeqW-1:0] look_seq_o,
+    output logic               look_tail_live_o,
+    output logic [TrkIdxW-1:0] look_tail_o,
 
     // NEW TRACKER
-    input  logic                      link_valid_i,
-    input  logic       [ TrkIdxW-1:0] link_trk_i,
-    input  logic       [    DomW-1:0] link_dom_i,
-    input  logic                      link_ordered_i,
+    input logic               link_valid_i,
+    input logic [TrkIdxW-1:0] link_trk_i,
+    input logic [   DomW-1:0] link_dom_i,
+    input logic               link_ordered_i,
 
     // TOKEN PASS
-    input  logic                      pass_valid_i,
-    input  logic       [ TrkIdxW-1:0] pass_trk_i,
-    output logic       [  NumTrk-1:0] head_o,
+    input  logic               pass_valid_i,
+    input  logic [TrkIdxW-1:0] pass_trk_i,
+    output logic [ NumTrk-1:0] head_o,
 
     // FAILED DOMAINS
-    input  logic                      fail_a_valid_i,
-    input  logic       [    DomW-1:0] fail_a_dom_i,
-    input  logic                      fail_b_valid_i,
-    input  logic       [    DomW-1:0] fail_b_dom_i,
-    input  logic       [  NumDom-1:0] fail_clr_i,
-    output logic       [  NumDom-1:0] failed_o
+    input  logic              fail_a_valid_i,
+    input  logic [  DomW-1:0] fail_a_dom_i,
+    input  logic              fail_b_valid_i,
+    input  logic [  DomW-1:0] fail_b_dom_i,
+    input  logic [NumDom-1:0] fail_clr_i,
+    output logic [NumDom-1:0] failed_o
 );
 
   // DOMAIN MAP
@@ -48,19 +47,18 @@ module ckb_order_chain
   logic [DomW-1:0] per_id_dom;
   logic [DomW-1:0] per_port_dom;
 
-  assign entry_mode = dmode_i[(NumPorts > 1) ? entry_port_i : '0];
+  assign entry_mode = dmode_i[(NumPorts>1)?entry_port_i : '0];
 
   always_comb begin
     if (NumPorts > 1) begin
-      per_id_dom = {entry_port_i, entry_id_i[3:0]};
+      per_id_dom   = {entry_port_i, entry_id_i[3:0]};
       per_port_dom = {entry_port_i, 4'd0};
     end else begin
-      per_id_dom = entry_id_i;
+      per_id_dom   = entry_id_i;
       per_port_dom = '0;
     end
   end
 
-  assign entry_key_o = per_id_dom;
   assign entry_dom_o = (entry_mode == DMODE_PER_PORT) ? per_port_dom : per_id_dom;
   assign entry_ordered_o = (entry_mode == DMODE_PER_ID) || (entry_mode == DMODE_PER_PORT);
 
@@ -86,7 +84,7 @@ module ckb_order_chain
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned d = 0; d < NumDom; d++) begin
-        seq_q[d] <= '0;
+        seq_q[d]  <= '0;
         tail_q[d] <= '0;
       end
       tail_valid_q <= '0;
@@ -154,8 +152,12 @@ module ckb_order_chain
   assign failed_o = failed_q;
 
   `include "ckb_assert.svh"
+  // The linter takes the disable clause of these assertions for a synchronous use of the reset
+  // verilator lint_off SYNCASYNCNET
   `CKB_ASSERT(a_link_known, link_valid_i |-> !$isunknown({link_trk_i, link_dom_i}))
   `CKB_ASSERT(a_no_head_pred, (head_q & pred_valid_q) == '0)
   `CKB_ASSERT(a_pass_known, pass_valid_i |-> !$isunknown(pass_trk_i))
+
+  // verilator lint_on SYNCASYNCNET
 
 endmodule

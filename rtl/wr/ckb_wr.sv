@@ -3,65 +3,65 @@ module ckb_wr
   import ckb_pkg::*;
 #(
     parameter int unsigned NumPorts = 1,
-    parameter int unsigned NumTrk = NumWrTrk
+    parameter int unsigned NumTrk   = NumWrTrk
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
     // LINES FROM THE FRONT ENDS
-    input  logic                        wline_valid_i,
-    output logic                        wline_ready_o,
-    input  ckb_wline_t                  wline_i,
+    input  logic       wline_valid_i,
+    output logic       wline_ready_o,
+    input  ckb_wline_t wline_i,
 
     // B PER PORT
-    output logic       [NumPorts-1:0]   b_valid_o,
-    input  logic       [NumPorts-1:0]   b_ready_i,
-    output logic       [  AxiIdW-1:0]   b_id_o     [NumPorts],
-    output ckb_resp_e                   b_resp_o   [NumPorts],
+    output logic      [NumPorts-1:0] b_valid_o,
+    input  logic      [NumPorts-1:0] b_ready_i,
+    output logic      [  AxiIdW-1:0] b_id_o   [NumPorts],
+    output ckb_resp_e                b_resp_o [NumPorts],
 
     // FABRIC
-    output logic                        acq_valid_o,  // get-ownership
-    input  logic                        acq_ready_i,
-    output ckb_flit_t                   acq_flit_o,
-    output logic       [AddrBytes-1:0]  acq_apar_o,
-    output logic                        rel_valid_o,  // write-line and release
-    input  logic                        rel_ready_i,
-    output ckb_flit_t                   rel_flit_o,
-    output logic       [AddrBytes-1:0]  rel_apar_o,
-    output logic                        dato_valid_o,
-    input  logic                        dato_ready_i,
-    output ckb_dat_hdr_t                dato_hdr_o,
-    output logic       [    HalfW-1:0]  dato_data_o,
-    output logic       [HalfBytes-1:0]  dato_par_o,
-    input  logic       [     CrdW-1:0]  rel_crd_i,    // free release-class credits
-    input  logic       [     CrdW-1:0]  dat_crd_i,    // free DAT out credits
-    input  logic                        rsp_valid_i,  // grant or write-ack, always taken
-    input  ckb_flit_t                   rsp_flit_i,
-    input  logic                        snp_valid_i,
-    output logic                        snp_ready_o,
-    input  ckb_flit_t                   snp_flit_i,
-    output logic                        srsp_valid_o,
-    input  logic                        srsp_ready_i,
-    output ckb_flit_t                   srsp_flit_o,
+    output logic                         acq_valid_o,   // get-ownership
+    input  logic                         acq_ready_i,
+    output ckb_flit_t                    acq_flit_o,
+    output logic         [AddrBytes-1:0] acq_apar_o,
+    output logic                         rel_valid_o,   // write-line and release
+    input  logic                         rel_ready_i,
+    output ckb_flit_t                    rel_flit_o,
+    output logic         [AddrBytes-1:0] rel_apar_o,
+    output logic                         dato_valid_o,
+    input  logic                         dato_ready_i,
+    output ckb_dat_hdr_t                 dato_hdr_o,
+    output logic         [    HalfW-1:0] dato_data_o,
+    output logic         [HalfBytes-1:0] dato_par_o,
+    input  logic         [     CrdW-1:0] rel_crd_i,     // free release-class credits
+    input  logic         [     CrdW-1:0] dat_crd_i,     // free DAT out credits
+    input  logic                         rsp_valid_i,   // grant or write-ack, always taken
+    input  ckb_flit_t                    rsp_flit_i,
+    input  logic                         snp_valid_i,
+    output logic                         snp_ready_o,
+    input  ckb_flit_t                    snp_flit_i,
+    output logic                         srsp_valid_o,
+    input  logic                         srsp_ready_i,
+    output ckb_flit_t                    srsp_flit_o,
 
     // CONFIGURATION AND CONTROL
-    input  ckb_dmode_e [NumPorts-1:0]   dmode_i,
-    input  logic       [         3:0]   retry_max_i,
-    input  logic                        link_up_i,
-    input  logic                        flush_i,
-    input  logic                        flush_force_i,
-    output logic                        flush_done_o,  // no busy tracker but parked, nothing owned or outstanding
-    output logic       [NumPorts-1:0]   port_idle_o,   // no write burst slot busy
-    output logic       [  NumDom-1:0]   dom_failed_o,
-    input  logic       [  NumDom-1:0]   dom_fail_clr_i,
+    input ckb_dmode_e [NumPorts-1:0] dmode_i,
+    input logic [3:0] retry_max_i,
+    input logic link_up_i,
+    input logic flush_i,
+    input logic flush_force_i,
+    output logic flush_done_o,  // no busy tracker but parked, nothing owned or outstanding
+    output logic [NumPorts-1:0] port_idle_o,  // no write burst slot busy
+    output logic [NumDom-1:0] dom_failed_o,
+    input logic [NumDom-1:0] dom_fail_clr_i,
 
     // SAFETY
-    input  logic                        tick_i,
-    input  logic       [         7:0]   timeout_limit_i,
-    output ckb_fault_t [         3:0]   fault_o,
-    input  ckb_inj_t                    inj_i,
-    output logic                        inj_fire_o,
-    output ckb_obs_t                    obs_b_o         // B handshake, txn is the burst slot
+    input  logic             tick_i,
+    input  logic       [7:0] timeout_limit_i,
+    output ckb_fault_t [3:0] fault_o,
+    input  ckb_inj_t         inj_i,
+    output logic             inj_fire_o,
+    output ckb_obs_t         obs_b_o           // B handshake, txn is the burst slot
 );
 
   import ckb_wr_pkg::*;
@@ -85,13 +85,15 @@ module ckb_wr
 
   // RESPONSES
   logic rsp_valid_q;
-  ckb_flit_t rsp_flit_q;
+  // verilator lint_off UNUSEDSIGNAL
+  ckb_flit_t rsp_flit_q;  // only op, err, txn, domain and seq are used
+  // verilator lint_on UNUSEDSIGNAL
   logic grant_valid, wack_valid, rsp_bad;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsp_valid_q <= 1'b0;
-      rsp_flit_q <= '0;
+      rsp_flit_q  <= '0;
     end else begin
       rsp_valid_q <= rsp_valid_i && !link_lost;
       if (rsp_valid_i) begin
@@ -109,7 +111,7 @@ module ckb_wr
   // ORDERING TRACKER
   logic [PortW-1:0] entry_port;
   logic [AxiIdW-1:0] entry_id;
-  logic [DomW-1:0] entry_dom, entry_key;
+  logic [DomW-1:0] entry_dom;
   logic entry_ordered;
   logic [SeqW-1:0] look_seq;
   logic look_tail_live;
@@ -134,7 +136,6 @@ module ckb_wr
       .entry_id_i      (entry_id),
       .entry_dom_o     (entry_dom),
       .entry_ordered_o (entry_ordered),
-      .entry_key_o     (entry_key),
       .look_dom_i      (entry_dom),
       .look_seq_o      (look_seq),
       .look_tail_live_o(look_tail_live),
@@ -156,7 +157,7 @@ module ckb_wr
 
   // INTAKE
   ckb_trk_info_t info[NumTrk];
-  logic [NumTrk-1:0] trk_busy, line_tail, mergeable, freed, holding, hold;
+  logic [NumTrk-1:0] trk_busy, line_tail, mergeable, freed, hold;
   logic alloc_valid, alloc_wait;
   logic [TrkIdxW-1:0] alloc_idx, alloc_wait_idx;
   ckb_trk_info_t alloc_info;
@@ -171,7 +172,6 @@ module ckb_wr
   logic buf_wr_en, alloc_rd_claim, alloc_rd_en;
   logic [RowAddrW-1:0] buf_wr_addr, alloc_rd_addr;
   logic [BufRowW-1:0] buf_wr_data, buf_rd_data;
-  logic alloc_busy;
 
   ckb_wr_alloc #(
       .NumPorts(NumPorts),
@@ -223,8 +223,7 @@ module ckb_wr
       .rd_en_o          (alloc_rd_en),
       .rd_addr_o        (alloc_rd_addr),
       .rd_data_i        (buf_rd_data),
-      .flush_i          (flush_i),
-      .busy_o           (alloc_busy)
+      .flush_i          (flush_i)
   );
 
   // TRACKER TABLE
@@ -274,7 +273,6 @@ module ckb_wr
       .line_tail_o       (line_tail),
       .mergeable_o       (mergeable),
       .freed_o           (freed),
-      .holding_o         (holding),
       .quiet_o           (trk_quiet),
       .acq_valid_o       (acq_valid_o),
       .acq_ready_i       (acq_ready_i),
@@ -292,8 +290,6 @@ module ckb_wr
   );
 
   // SNOOPS
-  logic snoop_busy;
-
   ckb_wr_snoop #(
       .NumTrk(NumTrk)
   ) u_snoop (
@@ -310,8 +306,7 @@ module ckb_wr
       .alloc_onehot_i(alloc_onehot),
       .hit_o         (snp_hit),
       .giveup_i      (snp_giveup),
-      .link_lost_i   (link_lost),
-      .busy_o        (snoop_busy)
+      .link_lost_i   (link_lost)
   );
 
   // COMMIT
@@ -320,7 +315,7 @@ module ckb_wr
   ckb_line_end_t line_end;
   logic par_fault;
   logic [TrkIdxW-1:0] par_fault_idx;
-  logic wack_taken, wack_clear, wack_limit;
+  logic wack_taken, wack_clear;
   logic commit_quiet;
 
   ckb_wr_commit #(
@@ -365,7 +360,6 @@ module ckb_wr
       .par_fault_idx_o(par_fault_idx),
       .wack_valid_i   (wack_taken),
       .wack_clear_i   (wack_clear),
-      .wack_limit_o   (wack_limit),
       .link_up_i      (link_up_i),
       .link_lost_i    (link_lost),
       .quiet_o        (commit_quiet)
@@ -374,9 +368,9 @@ module ckb_wr
   // WRITE BUFFER
   logic buf_rd_en, buf_rd_en_q;
   logic [RowAddrW-1:0] buf_rd_addr;
-  logic [BufRowW-1:0] buf_rd_raw;
+  logic [ BufRowW-1:0] buf_rd_raw;
 
-  assign buf_rd_en = commit_rd_en || alloc_rd_en;
+  assign buf_rd_en   = commit_rd_en || alloc_rd_en;
   assign buf_rd_addr = alloc_rd_en ? alloc_rd_addr : commit_rd_addr;
 
   ckb_ram_1r1w #(
@@ -424,7 +418,6 @@ module ckb_wr
   logic wack_unexpected;
   logic slot_to_valid, slot_to_ack;
   logic [WrSlotW-1:0] slot_to_idx;
-  logic btable_idle;
 
   assign wack_clear = flush_force_i || link_lost;
   assign wack_taken = wack_valid;
@@ -452,7 +445,6 @@ module ckb_wr
       .b_resp_o         (b_resp_o),
       .obs_b_o          (obs_b_o),
       .port_idle_o      (port_idle_o),
-      .idle_o           (btable_idle),
       .tick_i           (tick_i),
       .timeout_limit_i  (timeout_limit_i),
       .to_valid_o       (slot_to_valid),
@@ -477,27 +469,27 @@ module ckb_wr
       fault_o[0].index <= 8'(par_fault_idx);
       if (grant_valid && rsp_flit_q.err) begin
         fault_o[1].valid <= 1'b1;
-        fault_o[1].code <= FC_GRANT_ERR;
+        fault_o[1].code  <= FC_GRANT_ERR;
       end else if (wack_valid && rsp_flit_q.err) begin
         fault_o[1].valid <= 1'b1;
-        fault_o[1].code <= FC_WACK_ERR;
+        fault_o[1].code  <= FC_WACK_ERR;
       end
       fault_o[1].index <= rsp_flit_q.txn;
       if (trk_lost_busy) begin
         fault_o[2].valid <= 1'b1;
-        fault_o[2].code <= FC_LINK_LOST;
+        fault_o[2].code  <= FC_LINK_LOST;
       end else if (rsp_bad || grant_unexpected || wack_unexpected) begin
         fault_o[2].valid <= 1'b1;
-        fault_o[2].code <= FC_PROTO;
+        fault_o[2].code  <= FC_PROTO;
         fault_o[2].index <= rsp_flit_q.txn;
       end
       if (trk_to_valid) begin
         fault_o[3].valid <= 1'b1;
-        fault_o[3].code <= FC_TO_GRANT;
+        fault_o[3].code  <= FC_TO_GRANT;
         fault_o[3].index <= 8'(trk_to_idx);
       end else if (slot_to_valid) begin
         fault_o[3].valid <= 1'b1;
-        fault_o[3].code <= FC_TO_WACK;
+        fault_o[3].code  <= FC_TO_WACK;
         fault_o[3].index <= 8'(slot_to_idx);
       end
     end
@@ -507,9 +499,11 @@ module ckb_wr
 
   // ASSERTIONS
   `include "ckb_assert.svh"
+  // The linter takes the disable clause of these assertions for a synchronous use of the reset
+  // verilator lint_off SYNCASYNCNET
   `CKB_ASSERT_KNOWN(a_wline_ready_known, wline_ready_o)
   `CKB_ASSERT_KNOWN(a_outputs_known, {acq_valid_o, rel_valid_o, dato_valid_o, srsp_valid_o,
-      b_valid_o, snp_ready_o})
+                                      b_valid_o, snp_ready_o})
 `ifndef SYNTHESIS
   // write-lines of an ordered domain leave in sequence order
   logic [SeqW-1:0] sent_seq_q[NumDom];
@@ -529,7 +523,7 @@ module ckb_wr
       end
     end else if (rel_valid_o && rel_ready_i && (rel_flit_o.op == OP_WR_LINE)) begin
       sent_seen_q[rel_flit_o.domain] <= 1'b1;
-      sent_seq_q[rel_flit_o.domain] <= rel_flit_o.seq;
+      sent_seq_q[rel_flit_o.domain]  <= rel_flit_o.seq;
     end
   end
 
@@ -551,6 +545,8 @@ module ckb_wr
 
   `CKB_ASSERT(a_wack_limit_pins, pin_wacks_q <= 8'(MaxWackOutstanding))
 `endif
+
+  // verilator lint_on SYNCASYNCNET
 
 endmodule
 

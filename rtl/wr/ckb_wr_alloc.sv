@@ -3,79 +3,78 @@ module ckb_wr_alloc
   import ckb_pkg::*;
   import ckb_wr_pkg::*;
 #(
-    parameter int unsigned NumPorts = 1,
-    parameter int unsigned NumTrk = NumWrTrk,
-    localparam int unsigned TrkIdxW = (NumTrk > 1) ? $clog2(NumTrk) : 1,
+    parameter  int unsigned NumPorts = 1,
+    parameter  int unsigned NumTrk   = NumWrTrk,
+    localparam int unsigned TrkIdxW  = (NumTrk > 1) ? $clog2(NumTrk) : 1,
     localparam int unsigned RowAddrW = TrkIdxW + 1
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-    input  logic                          wline_valid_i,
-    output logic                          wline_ready_o,
-    input  ckb_wline_t                    wline_i,
+    input  logic       wline_valid_i,
+    output logic       wline_ready_o,
+    input  ckb_wline_t wline_i,
 
     // ORDERING
-    output logic          [    PortW-1:0] entry_port_o,
-    output logic          [   AxiIdW-1:0] entry_id_o,
-    input  logic          [     DomW-1:0] entry_dom_i,
-    input  logic                          entry_ordered_i,
-    input  logic          [     SeqW-1:0] look_seq_i,
-    input  logic                          look_tail_live_i,
-    input  logic          [  TrkIdxW-1:0] look_tail_i,
-    output logic                          link_valid_o,
-    output logic          [  TrkIdxW-1:0] link_trk_o,
-    output logic          [     DomW-1:0] link_dom_o,
-    output logic                          link_ordered_o,
-    output logic                          fail_valid_o,
-    output logic          [     DomW-1:0] fail_dom_o,
-    input  logic          [   NumDom-1:0] dom_failed_i,
+    output logic [  PortW-1:0] entry_port_o,
+    output logic [ AxiIdW-1:0] entry_id_o,
+    input  logic [   DomW-1:0] entry_dom_i,
+    input  logic               entry_ordered_i,
+    input  logic [   SeqW-1:0] look_seq_i,
+    input  logic               look_tail_live_i,
+    input  logic [TrkIdxW-1:0] look_tail_i,
+    output logic               link_valid_o,
+    output logic [TrkIdxW-1:0] link_trk_o,
+    output logic [   DomW-1:0] link_dom_o,
+    output logic               link_ordered_o,
+    output logic               fail_valid_o,
+    output logic [   DomW-1:0] fail_dom_o,
+    input  logic [ NumDom-1:0] dom_failed_i,
 
     // TRACKER TABLE
-    input  ckb_trk_info_t                 info_i         [NumTrk],
-    input  logic          [   NumTrk-1:0] busy_i,
-    input  logic          [   NumTrk-1:0] line_tail_i,
-    input  logic          [   NumTrk-1:0] mergeable_i,
-    input  logic          [   NumTrk-1:0] freed_i,
-    output logic                          alloc_valid_o,
-    output logic          [  TrkIdxW-1:0] alloc_idx_o,
-    output ckb_trk_info_t                 alloc_info_o,
-    output logic                          alloc_wait_o,
-    output logic          [  TrkIdxW-1:0] alloc_wait_idx_o,
-    output logic          [   NumTrk-1:0] alloc_onehot_o,
-    output logic                          merge_start_o,
-    output logic          [  TrkIdxW-1:0] merge_idx_o,
-    output logic          [  WrSlotW-1:0] merge_slot_o,
-    output logic                          merge_done_o,
-    output logic          [   NumTrk-1:0] hold_o,         // keep out of commit selection
+    input  ckb_trk_info_t               info_i          [NumTrk],
+    input  logic          [ NumTrk-1:0] busy_i,
+    input  logic          [ NumTrk-1:0] line_tail_i,
+    input  logic          [ NumTrk-1:0] mergeable_i,
+    input  logic          [ NumTrk-1:0] freed_i,
+    output logic                        alloc_valid_o,
+    output logic          [TrkIdxW-1:0] alloc_idx_o,
+    output ckb_trk_info_t               alloc_info_o,
+    output logic                        alloc_wait_o,
+    output logic          [TrkIdxW-1:0] alloc_wait_idx_o,
+    output logic          [ NumTrk-1:0] alloc_onehot_o,
+    output logic                        merge_start_o,
+    output logic          [TrkIdxW-1:0] merge_idx_o,
+    output logic          [WrSlotW-1:0] merge_slot_o,
+    output logic                        merge_done_o,
+    output logic          [ NumTrk-1:0] hold_o,                    // keep out of commit selection
 
     // BURST TABLE
-    output ckb_slot_evt_t                 evt_o,
-    input  logic                          free_slot_valid_i,
-    input  logic          [  WrSlotW-1:0] free_slot_i,
-    input  logic          [  WrSlotW-1:0] cur_slot_i     [NumPorts],
+    output ckb_slot_evt_t               evt_o,
+    input  logic                        free_slot_valid_i,
+    input  logic          [WrSlotW-1:0] free_slot_i,
+    input  logic          [WrSlotW-1:0] cur_slot_i       [NumPorts],
 
     // WRITE BUFFER
-    output logic                          wr_en_o,
-    output logic          [ RowAddrW-1:0] wr_addr_o,
-    output logic          [  BufRowW-1:0] wr_data_o,
-    output logic                          rd_claim_o,
-    output logic                          rd_en_o,
-    output logic          [ RowAddrW-1:0] rd_addr_o,
-    input  logic          [  BufRowW-1:0] rd_data_i,
+    output logic                wr_en_o,
+    output logic [RowAddrW-1:0] wr_addr_o,
+    output logic [ BufRowW-1:0] wr_data_o,
+    output logic                rd_claim_o,
+    output logic                rd_en_o,
+    output logic [RowAddrW-1:0] rd_addr_o,
+    input  logic [ BufRowW-1:0] rd_data_i,
 
-    input  logic                          flush_i,
-    output logic                          busy_o
+    input logic flush_i
 );
 
   typedef enum logic [2:0] {
-    E2_ACT  = 3'd0,
-    E2_ROW1 = 3'd1,
+    E2_ACT   = 3'd0,
+    E2_ROW1  = 3'd1,
     E2_WAIT1 = 3'd2,
     E2_WAIT2 = 3'd3,
-    E2_RD0  = 3'd4,
-    E2_RD1  = 3'd5,
-    E2_WR1  = 3'd6
+    E2_RD0   = 3'd4,
+    E2_RD1   = 3'd5,
+    E2_WR1   = 3'd6
   } e2_state_e;
 
   // STAGE E1: COMPARE
@@ -103,7 +102,6 @@ module ckb_wr_alloc
   logic [DomW-1:0] e2_dom_q;
   logic e2_ordered_q;
   logic [SeqW-1:0] e2_seq_q;
-  logic e2_tail_live_q;
   logic [TrkIdxW-1:0] e2_tail_q;
   logic [TrkIdxW-1:0] free_trk_q;
   logic free_trk_valid_q;
@@ -121,7 +119,6 @@ module ckb_wr_alloc
       e2_dom_q <= '0;
       e2_ordered_q <= 1'b0;
       e2_seq_q <= '0;
-      e2_tail_live_q <= 1'b0;
       e2_tail_q <= '0;
     end else begin
       if (wline_valid_i && wline_ready_o) begin
@@ -138,14 +135,15 @@ module ckb_wr_alloc
         e2_dom_q <= entry_dom_i;
         e2_ordered_q <= entry_ordered_i;
         e2_seq_q <= look_seq_i;
-        e2_tail_live_q <= look_tail_live_i;
         e2_tail_q <= look_tail_i;
       end
     end
   end
 
   // free tracker, after this cycle's allocation
-  logic [NumTrk-1:0] free_onehot;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [NumTrk-1:0] free_onehot;  // the index is used
+  // verilator lint_on UNUSEDSIGNAL
   logic [TrkIdxW-1:0] free_idx;
   logic free_any;
 
@@ -177,7 +175,9 @@ module ckb_wr_alloc
   logic is_write, as_drop, merge_ok, need_slot, slot_ok, trk_ok, stall;
   logic [WrSlotW-1:0] slot;
   logic [NumTrk-1:0] wait_vec;
-  logic [NumTrk-1:0] wait_onehot;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [NumTrk-1:0] wait_onehot;  // the index is used
+  // verilator lint_on UNUSEDSIGNAL
   logic [TrkIdxW-1:0] wait_idx;
   logic wait_any;
 
@@ -189,7 +189,15 @@ module ckb_wr_alloc
       !freed_i[e2_tail_q];
   assign need_slot = e2_q.first;
   assign slot_ok = !need_slot || free_slot_valid_i;
-  assign slot = e2_q.first ? free_slot_i : cur_slot_i[(NumPorts > 1) ? e2_q.port : '0];
+  logic [WrSlotW-1:0] port_slot;
+
+  if (NumPorts > 1) begin : g_port_slot
+    assign port_slot = cur_slot_i[e2_q.port];
+  end else begin : g_one_slot
+    assign port_slot = cur_slot_i[0];
+  end
+
+  assign slot = e2_q.first ? free_slot_i : port_slot;
   assign trk_ok = !is_write || as_drop || merge_ok || free_trk_valid_q;
   assign stall = act && (!slot_ok || !trk_ok);
 
@@ -211,8 +219,8 @@ module ckb_wr_alloc
 
   logic do_alloc, do_merge, do_simple;
 
-  assign do_alloc = act && !stall && is_write && !as_drop && !merge_ok;
-  assign do_merge = act && !stall && merge_ok;
+  assign do_alloc  = act && !stall && is_write && !as_drop && !merge_ok;
+  assign do_merge  = act && !stall && merge_ok;
   assign do_simple = act && !stall && (!is_write || as_drop);
 
   // E2 SEQUENCE
@@ -235,17 +243,17 @@ module ckb_wr_alloc
           E2_ACT: begin
             if (do_alloc) begin
               e2_state_q <= E2_ROW1;
-              e2_trk_q <= free_trk_q;
+              e2_trk_q   <= free_trk_q;
             end else if (do_merge) begin
               e2_state_q <= E2_WAIT1;
-              e2_trk_q <= e2_tail_q;
+              e2_trk_q   <= e2_tail_q;
             end
           end
           E2_WAIT1: e2_state_q <= E2_WAIT2;
           E2_WAIT2: e2_state_q <= E2_RD0;
-          E2_RD0: e2_state_q <= E2_RD1;
-          E2_RD1: e2_state_q <= E2_WR1;
-          default: e2_state_q <= E2_ACT;
+          E2_RD0:   e2_state_q <= E2_RD1;
+          E2_RD1:   e2_state_q <= E2_WR1;
+          default:  e2_state_q <= E2_ACT;
         endcase
       end
     end
@@ -334,19 +342,19 @@ module ckb_wr_alloc
   end
 
   always_comb begin
-    wr_en_o = 1'b0;
+    wr_en_o   = 1'b0;
     wr_addr_o = '0;
     wr_data_o = new_row0;
     if (do_alloc) begin
-      wr_en_o = 1'b1;
+      wr_en_o   = 1'b1;
       wr_addr_o = {free_trk_q, 1'b0};
       wr_data_o = new_row0;
     end else if (e2_valid_q && (e2_state_q == E2_ROW1)) begin
-      wr_en_o = 1'b1;
+      wr_en_o   = 1'b1;
       wr_addr_o = {e2_trk_q, 1'b1};
       wr_data_o = new_row1;
     end else if (e2_valid_q && ((e2_state_q == E2_RD1) || (e2_state_q == E2_WR1))) begin
-      wr_en_o = 1'b1;
+      wr_en_o   = 1'b1;
       wr_addr_o = {e2_trk_q, merge_half};
       wr_data_o = merged_row;
     end
@@ -357,15 +365,18 @@ module ckb_wr_alloc
   assign rd_en_o = e2_valid_q && ((e2_state_q == E2_RD0) || (e2_state_q == E2_RD1));
   assign rd_addr_o = {e2_trk_q, (e2_state_q == E2_RD1)};
 
-  assign busy_o = e1_valid_q || e2_valid_q;
-
   // ASSERTIONS
   `include "ckb_assert.svh"
+  // The linter takes the disable clause of these assertions for a synchronous use of the reset
+  // verilator lint_off SYNCASYNCNET
   `CKB_ASSERT(a_alloc_free, do_alloc |-> !busy_i[free_trk_q])
   `CKB_ASSERT(a_wait_onehot, $onehot0(wait_vec))
   `CKB_ASSERT(a_wline_known, wline_valid_i |-> !$isunknown({wline_i.kind, wline_i.first,
-      wline_i.last, wline_i.port, wline_i.id}))
+                                                            wline_i.last, wline_i.port, wline_i.id}
+                                                              ))
   `CKB_ASSERT(a_write_mask, (wline_valid_i && (wline_i.kind == WL_WRITE)) |-> (wline_i.mask != '0))
   `CKB_ASSERT(a_merge_claims_port, rd_en_o |-> $past(rd_claim_o))
+
+  // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -6,44 +6,44 @@ module ckb_wr_btable
     parameter int unsigned NumPorts = 1,
     parameter int unsigned NumSlots = NumWrSlot
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
     // ENTRIES AND LINES
-    input  ckb_slot_evt_t                       evt_i,
-    output logic                                free_valid_o,
-    output logic          [      WrSlotW-1:0]   free_slot_o,
-    output logic          [      WrSlotW-1:0]   cur_slot_o    [NumPorts],
-    input  ckb_line_end_t                       line_end_i,
+    input  ckb_slot_evt_t               evt_i,
+    output logic                        free_valid_o,
+    output logic          [WrSlotW-1:0] free_slot_o,
+    output logic          [WrSlotW-1:0] cur_slot_o  [NumPorts],
+    input  ckb_line_end_t               line_end_i,
 
     // WRITE-ACKS
-    input  logic                                wack_valid_i,
-    input  logic          [      WrSlotW-1:0]   wack_slot_i,
-    input  logic          [         DomW-1:0]   wack_dom_i,
-    input  logic          [         SeqW-1:0]   wack_seq_i,
-    input  logic                                wack_err_i,
-    output logic                                wack_unexpected_o,
-    input  logic                                force_i,
+    input  logic               wack_valid_i,
+    input  logic [WrSlotW-1:0] wack_slot_i,
+    input  logic [   DomW-1:0] wack_dom_i,
+    input  logic [   SeqW-1:0] wack_seq_i,
+    input  logic               wack_err_i,
+    output logic               wack_unexpected_o,
+    input  logic               force_i,
 
     // B PER PORT
-    output logic          [     NumPorts-1:0]   b_valid_o,
-    input  logic          [     NumPorts-1:0]   b_ready_i,
-    output logic          [       AxiIdW-1:0]   b_id_o        [NumPorts],
-    output ckb_resp_e                           b_resp_o      [NumPorts],
-    output ckb_obs_t                            obs_b_o,
-    output logic          [     NumPorts-1:0]   port_idle_o,
-    output logic                                idle_o,
+    output logic      [NumPorts-1:0] b_valid_o,
+    input  logic      [NumPorts-1:0] b_ready_i,
+    output logic      [  AxiIdW-1:0] b_id_o     [NumPorts],
+    output ckb_resp_e                b_resp_o   [NumPorts],
+    output ckb_obs_t                 obs_b_o,
+    output logic      [NumPorts-1:0] port_idle_o,
 
     // WRITE-ACK TIMEOUT
-    input  logic                                tick_i,
-    input  logic          [              7:0]   timeout_limit_i,
-    output logic                                to_valid_o,
-    output logic          [      WrSlotW-1:0]   to_idx_o,
-    input  logic                                to_ack_i
+    input  logic               tick_i,
+    input  logic [        7:0] timeout_limit_i,
+    output logic               to_valid_o,
+    output logic [WrSlotW-1:0] to_idx_o,
+    input  logic               to_ack_i
 );
 
   localparam int unsigned SlotIdxW = $clog2(NumSlots);
   localparam int unsigned CntW = 7;
+  localparam int unsigned PortIdxW = (NumPorts > 1) ? $clog2(NumPorts) : 1;
 
   // SLOT STATE
   logic [NumSlots-1:0] busy_q, busy_d;
@@ -85,7 +85,7 @@ module ckb_wr_btable
   ckb_resp_e obs_resp_q[NumPorts];
   logic [DomW-1:0] obs_key_q[NumPorts];
   logic [NumPorts-1:0] obs_take;
-  logic [PortW-1:0] obs_port;
+  logic [PortIdxW-1:0] obs_port;
 
   assign evt_first = evt_i.valid && evt_i.first;
   assign evt_key = (NumPorts > 1) ? {evt_i.port, evt_i.id[3:0]} : DomW'(evt_i.id);
@@ -247,7 +247,9 @@ module ckb_wr_btable
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
     logic [NumSlots-1:0] cand;
-    logic [NumSlots-1:0] cand_onehot;
+    // verilator lint_off UNUSEDSIGNAL
+    logic [NumSlots-1:0] cand_onehot;  // the index is used
+    // verilator lint_on UNUSEDSIGNAL
     logic cand_any;
     ckb_resp_e resp;
 
@@ -275,16 +277,16 @@ module ckb_wr_btable
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        b_valid_q[p] <= 1'b0;
-        b_slot_q[p] <= '0;
+        b_valid_q[p]  <= 1'b0;
+        b_slot_q[p]   <= '0;
         obs_pend_q[p] <= 1'b0;
         obs_slot_q[p] <= '0;
         obs_resp_q[p] <= AXI_RESP_OKAY;
-        obs_key_q[p] <= '0;
+        obs_key_q[p]  <= '0;
       end else begin
         if (b_sel_load[p]) begin
           b_valid_q[p] <= 1'b1;
-          b_slot_q[p] <= b_sel_idx[p];
+          b_slot_q[p]  <= b_sel_idx[p];
         end else if (b_fire[p]) begin
           b_valid_q[p] <= 1'b0;
         end
@@ -292,7 +294,7 @@ module ckb_wr_btable
           obs_pend_q[p] <= 1'b1;
           obs_slot_q[p] <= b_slot_q[p];
           obs_resp_q[p] <= resp;
-          obs_key_q[p] <= key_q[b_slot_q[p]];
+          obs_key_q[p]  <= key_q[b_slot_q[p]];
         end else if (obs_take[p]) begin
           obs_pend_q[p] <= 1'b0;
         end
@@ -314,13 +316,13 @@ module ckb_wr_btable
       if (obs_pend_q[p]) begin
         obs_take = '0;
         obs_take[p] = 1'b1;
-        obs_port = PortW'(p);
+        obs_port = PortIdxW'(p);
       end
     end
   end
 
   assign pass_valid = |obs_take;
-  assign pass_slot = obs_slot_q[obs_port];
+  assign pass_slot  = obs_slot_q[obs_port];
 
   always_comb begin
     obs_b_o = '0;
@@ -331,7 +333,10 @@ module ckb_wr_btable
   end
 
   // CURRENT AND FREE SLOTS
-  logic [NumSlots-1:0] free_onehot;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [NumSlots-1:0] free_onehot;  // the index is used
+  logic [NumSlots-1:0] to_onehot;
+  // verilator lint_on UNUSEDSIGNAL
   logic [SlotIdxW-1:0] free_idx;
   logic free_any;
   logic [WrSlotW-1:0] cur_slot_q[NumPorts];
@@ -359,15 +364,15 @@ module ckb_wr_btable
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_valid_o <= 1'b0;
-      free_slot_o <= '0;
+      free_slot_o  <= '0;
       for (int unsigned p = 0; p < NumPorts; p++) begin
         cur_slot_q[p] <= '0;
       end
     end else begin
       free_valid_o <= free_any;
-      free_slot_o <= WrSlotW'(free_idx);
+      free_slot_o  <= WrSlotW'(free_idx);
       if (evt_first) begin
-        cur_slot_q[evt_i.port] <= evt_i.slot;
+        cur_slot_q[PortIdxW'(evt_i.port)] <= evt_i.slot;
       end
     end
   end
@@ -378,15 +383,12 @@ module ckb_wr_btable
     port_idle_o = '1;
     for (int unsigned s = 0; s < NumSlots; s++) begin
       if (busy_q[s]) begin
-        port_idle_o[port_q[s]] = 1'b0;
+        port_idle_o[PortIdxW'(port_q[s])] = 1'b0;
       end
     end
   end
 
-  assign idle_o = (busy_q == '0);
-
   // TIMEOUT REPORT
-  logic [NumSlots-1:0] to_onehot;
   logic [SlotIdxW-1:0] to_idx;
 
   ckb_wr_pick #(
@@ -406,13 +408,20 @@ module ckb_wr_btable
 
   // ASSERTIONS
   `include "ckb_assert.svh"
+  // The linter takes the disable clause of these assertions for a synchronous use of the reset
+  // verilator lint_off SYNCASYNCNET
   for (genvar p = 0; p < NumPorts; p++) begin : g_port_sva
-    `CKB_ASSERT_HANDSHAKE(a_b_hs, b_valid_o[p], b_ready_i[p], {b_id_o[p], b_resp_o[p]})
-    `CKB_ASSERT(a_b_acked, b_valid_o[p] |-> ((open_q[b_slot_q[p]] == '0) &&
-        (wacks_q[b_slot_q[p]] == '0)))
+    logic [AxiIdW+1:0] b_payload;
+    assign b_payload = {b_id_o[p], b_resp_o[p]};
+    `CKB_ASSERT_HANDSHAKE(a_b_hs, b_valid_o[p], b_ready_i[p], b_payload)
+    `CKB_ASSERT(a_b_acked,
+                b_valid_o[p] |-> ((open_q[b_slot_q[p]] == '0) && (wacks_q[b_slot_q[p]] == '0)))
   end
   `CKB_ASSERT(a_first_free, evt_first |-> !busy_q[evt_i.slot])
   `CKB_ASSERT(a_evt_busy, (evt_i.valid && !evt_i.first) |-> busy_q[evt_i.slot])
-  `CKB_ASSERT(a_end_busy, line_end_i.valid |-> (busy_q[line_end_i.slot] && (open_q[line_end_i.slot] != '0)))
+  `CKB_ASSERT(a_end_busy,
+              line_end_i.valid |-> (busy_q[line_end_i.slot] && (open_q[line_end_i.slot] != '0)))
+
+  // verilator lint_on SYNCASYNCNET
 
 endmodule

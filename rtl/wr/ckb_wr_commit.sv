@@ -3,64 +3,63 @@ module ckb_wr_commit
   import ckb_pkg::*;
   import ckb_wr_pkg::*;
 #(
-    parameter int unsigned NumTrk = NumWrTrk,
-    localparam int unsigned TrkIdxW = (NumTrk > 1) ? $clog2(NumTrk) : 1,
+    parameter  int unsigned NumTrk   = NumWrTrk,
+    localparam int unsigned TrkIdxW  = (NumTrk > 1) ? $clog2(NumTrk) : 1,
     localparam int unsigned RowAddrW = TrkIdxW + 1
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
     // TRACKER TABLE
-    input  logic          [   NumTrk-1:0] rdy_write_i,
-    input  logic          [   NumTrk-1:0] rdy_rel_i,
-    input  logic          [   NumTrk-1:0] rdy_retry_i,
-    input  logic          [   NumTrk-1:0] rdy_silent_i,
-    input  logic          [   NumTrk-1:0] urgent_i,
-    input  logic          [   NumTrk-1:0] hold_i,
-    input  ckb_trk_info_t                 info_i         [NumTrk],
-    output logic                          pick_valid_o,
-    output logic          [  TrkIdxW-1:0] pick_idx_o,
-    output logic                          pass_valid_o,
-    output logic          [  TrkIdxW-1:0] pass_trk_o,
-    output logic                          done_valid_o,
-    output logic          [  TrkIdxW-1:0] done_idx_o,
-    output logic                          done_end_o,
+    input  logic          [ NumTrk-1:0] rdy_write_i,
+    input  logic          [ NumTrk-1:0] rdy_rel_i,
+    input  logic          [ NumTrk-1:0] rdy_retry_i,
+    input  logic          [ NumTrk-1:0] rdy_silent_i,
+    input  logic          [ NumTrk-1:0] urgent_i,
+    input  logic          [ NumTrk-1:0] hold_i,
+    input  ckb_trk_info_t               info_i      [NumTrk],
+    output logic                        pick_valid_o,
+    output logic          [TrkIdxW-1:0] pick_idx_o,
+    output logic                        pass_valid_o,
+    output logic          [TrkIdxW-1:0] pass_trk_o,
+    output logic                        done_valid_o,
+    output logic          [TrkIdxW-1:0] done_idx_o,
+    output logic                        done_end_o,
 
     // WRITE BUFFER READ PORT
-    input  logic                          rd_claim_i,     // the merge takes the port
-    output logic                          rd_en_o,
-    output logic          [ RowAddrW-1:0] rd_addr_o,
-    input  logic          [ BufRowW-1:0]  rd_data_i,
+    input  logic                rd_claim_i,  // the merge takes the port
+    output logic                rd_en_o,
+    output logic [RowAddrW-1:0] rd_addr_o,
+    input  logic [ BufRowW-1:0] rd_data_i,
 
     // RELEASE CLASS AND DATA OUT
-    output logic                          rel_valid_o,
-    input  logic                          rel_ready_i,
-    output ckb_flit_t                     rel_flit_o,
-    output logic          [AddrBytes-1:0] rel_apar_o,
-    output logic                          dato_valid_o,
-    input  logic                          dato_ready_i,
-    output ckb_dat_hdr_t                  dato_hdr_o,
-    output logic          [    HalfW-1:0] dato_data_o,
-    output logic          [HalfBytes-1:0] dato_par_o,
-    input  logic          [     CrdW-1:0] rel_crd_i,
-    input  logic          [     CrdW-1:0] dat_crd_i,
+    output logic                         rel_valid_o,
+    input  logic                         rel_ready_i,
+    output ckb_flit_t                    rel_flit_o,
+    output logic         [AddrBytes-1:0] rel_apar_o,
+    output logic                         dato_valid_o,
+    input  logic                         dato_ready_i,
+    output ckb_dat_hdr_t                 dato_hdr_o,
+    output logic         [    HalfW-1:0] dato_data_o,
+    output logic         [HalfBytes-1:0] dato_par_o,
+    input  logic         [     CrdW-1:0] rel_crd_i,
+    input  logic         [     CrdW-1:0] dat_crd_i,
 
     // OUTCOME
-    output ckb_line_end_t                 line_end_o,
-    output logic                          fail_valid_o,
-    output logic          [     DomW-1:0] fail_dom_o,
-    input  logic          [   NumDom-1:0] dom_failed_i,
-    output logic                          par_fault_o,
-    output logic          [  TrkIdxW-1:0] par_fault_idx_o,
+    output ckb_line_end_t               line_end_o,
+    output logic                        fail_valid_o,
+    output logic          [   DomW-1:0] fail_dom_o,
+    input  logic          [ NumDom-1:0] dom_failed_i,
+    output logic                        par_fault_o,
+    output logic          [TrkIdxW-1:0] par_fault_idx_o,
 
     // WRITE-ACK COUNT
-    input  logic                          wack_valid_i,
-    input  logic                          wack_clear_i,
-    output logic                          wack_limit_o,   // 127 write-lines await their ack
+    input logic wack_valid_i,
+    input logic wack_clear_i,
 
-    input  logic                          link_up_i,
-    input  logic                          link_lost_i,
-    output logic                          quiet_o
+    input  logic link_up_i,
+    input  logic link_lost_i,
+    output logic quiet_o
 );
 
   localparam int unsigned RelDepth = 4;
@@ -95,7 +94,10 @@ module ckb_wr_commit
   logic a_phase_q, b_phase_q;
   logic pick_allowed;
   logic [NumTrk-1:0] eligible, eligible_urgent;
+  // verilator lint_off UNUSEDSIGNAL
+  // the pickers' one-hot outputs are not needed here, only their indices
   logic [NumTrk-1:0] urgent_onehot, normal_onehot;
+  // verilator lint_on UNUSEDSIGNAL
   logic [TrkIdxW-1:0] urgent_idx, normal_idx;
   logic urgent_any, normal_any;
   logic pick;
@@ -246,8 +248,11 @@ module ckb_wr_commit
   logic rel_push_ready, dat_push_ready;
   logic [$bits(ckb_flit_t)+AddrBytes-1:0] rel_pop;
   logic [LineDatW-1:0] line_dat, dat_pop;
+  // verilator lint_off UNUSEDSIGNAL
+  // occupancy is tracked by the held counters instead
   logic [$clog2(RelDepth+1)-1:0] rel_count;
   logic [$clog2(DatLines+1)-1:0] dat_count;
+  // verilator lint_on UNUSEDSIGNAL
   logic dat_pop_valid, dat_beat_q, dat_pop_line;
 
   always_comb begin
@@ -262,7 +267,7 @@ module ckb_wr_commit
       rel_flit.domain = b_q.info.domain;
       rel_flit.seq = b_q.info.seq;
     end else begin
-      rel_flit.op = OP_RELEASE;
+      rel_flit.op  = OP_RELEASE;
       rel_flit.txn = TxnW'(b_q.trk);
     end
   end
@@ -313,8 +318,8 @@ module ckb_wr_commit
 
   assign dat_pop_line = dato_valid_o && dato_ready_i && dat_beat_q;
   assign dato_valid_o = dat_pop_valid;
-  assign dato_data_o = dat_beat_q ? dat_pop[BeatW+:HalfW] : dat_pop[0+:HalfW];
-  assign dato_par_o = dat_beat_q ? dat_pop[BeatW+HalfW+:HalfBytes] : dat_pop[HalfW+:HalfBytes];
+  assign dato_data_o  = dat_beat_q ? dat_pop[BeatW+:HalfW] : dat_pop[0+:HalfW];
+  assign dato_par_o   = dat_beat_q ? dat_pop[BeatW+HalfW+:HalfBytes] : dat_pop[HalfW+:HalfBytes];
 
   always_comb begin
     dato_hdr_o = '0;
@@ -340,7 +345,7 @@ module ckb_wr_commit
       held_rel_d = held_rel_d + 1'b1;
     end
     if (pick && pick_op.held_dat) begin
-      held_dat_d = held_dat_d + 2'd2;
+      held_dat_d = held_dat_d + HeldW'(2);
     end
     if (rel_valid_o && rel_ready_i) begin
       held_rel_d = held_rel_d - 1'b1;
@@ -352,7 +357,7 @@ module ckb_wr_commit
       held_rel_d = held_rel_d - 1'b1;
     end
     if (decide && b_q.held_dat && !written) begin
-      held_dat_d = held_dat_d - 2'd2;
+      held_dat_d = held_dat_d - HeldW'(2);
     end
     if (link_lost_i) begin
       held_rel_d = '0;
@@ -388,20 +393,23 @@ module ckb_wr_commit
     end
   end
 
-  assign wack_limit_o = (wack_out_q >= 7'(MaxWackOutstanding));
-  assign quiet_o = !a_q.valid && !b_q.valid && !rel_valid_o && !dat_pop_valid &&
-      (wack_out_q == '0);
+  assign quiet_o = !a_q.valid && !b_q.valid && !rel_valid_o && !dat_pop_valid && (wack_out_q == '0);
 
   // ASSERTIONS
   `include "ckb_assert.svh"
+  // The linter takes the disable clause of these assertions for a synchronous use of the reset
+  // verilator lint_off SYNCASYNCNET
   `CKB_ASSERT_HANDSHAKE(a_rel_hs, rel_valid_o, rel_ready_i, {rel_flit_o, rel_apar_o})
-  `CKB_ASSERT_HANDSHAKE(a_dato_hs, dato_valid_o, dato_ready_i, {dato_data_o, dato_par_o, dato_hdr_o.beat})
+  `CKB_ASSERT_HANDSHAKE(a_dato_hs, dato_valid_o, dato_ready_i, {dato_data_o, dato_par_o,
+                                                                dato_hdr_o.beat})
   `CKB_ASSERT(a_rel_room, send_rel |-> rel_push_ready)
   `CKB_ASSERT(a_dat_room, written |-> dat_push_ready)
-  `CKB_ASSERT(a_wack_limit, wack_out_q <= 7'(MaxWackOutstanding))
+  `CKB_ASSERT(a_wack_limit, written |-> (wack_out_q < 7'(MaxWackOutstanding)))
   `CKB_ASSERT(a_pick_spacing, pick |=> !pick)
   `CKB_ASSERT(a_held_rel_range, held_rel_q <= HeldW'(RelDepth))
   `CKB_ASSERT(a_held_dat_range, held_dat_q <= HeldW'(2 * DatLines))
   `CKB_ASSERT(a_commit_in_chain, (pick && (pick_op.kind == OPK_WRITE)) |-> !hold_i[pick_idx])
+
+  // verilator lint_on SYNCASYNCNET
 
 endmodule

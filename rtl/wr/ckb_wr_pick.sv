@@ -50,8 +50,12 @@ module ckb_wr_pick #(
   end
 
   `include "ckb_assert.svh"
+  // The linter takes the disable clause of these assertions for a synchronous use of the reset
+  // verilator lint_off SYNCASYNCNET
   `CKB_ASSERT(a_pick_onehot, $onehot0(onehot_o))
   `CKB_ASSERT(a_pick_in_req, (onehot_o & ~req_i) == '0)
   `CKB_ASSERT(a_pick_valid, valid_o == (onehot_o != '0))
+
+  // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -5,25 +5,26 @@ module ckb_wr_snoop
 #(
     parameter int unsigned NumTrk = NumWrTrk
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-    input  logic                         snp_valid_i,
-    output logic                         snp_ready_o,
-    input  ckb_flit_t                    snp_flit_i,
-    output logic                         srsp_valid_o,
-    input  logic                         srsp_ready_i,
-    output ckb_flit_t                    srsp_flit_o,
+    input  logic      snp_valid_i,
+    output logic      snp_ready_o,
+    // verilator lint_off UNUSEDSIGNAL
+    input  ckb_flit_t snp_flit_i,    // only txn and address matter
+    // verilator lint_on UNUSEDSIGNAL
+    output logic      srsp_valid_o,
+    input  logic      srsp_ready_i,
+    output ckb_flit_t srsp_flit_o,
 
     // TRACKER TABLE
-    input  ckb_trk_info_t                info_i        [NumTrk],
-    input  logic          [NumTrk-1:0]   busy_i,
-    input  logic          [NumTrk-1:0]   alloc_onehot_i,  // trackers taking a new line this cycle
-    output logic          [NumTrk-1:0]   hit_o,           // decision applied this cycle
-    input  logic          [NumTrk-1:0]   giveup_i,
+    input ckb_trk_info_t info_i[NumTrk],
+    input logic [NumTrk-1:0] busy_i,
+    input logic [NumTrk-1:0] alloc_onehot_i,  // trackers taking a new line this cycle
+    output logic [NumTrk-1:0] hit_o,  // decision applied this cycle
+    input logic [NumTrk-1:0] giveup_i,
 
-    input  logic                         link_lost_i,
-    output logic                         busy_o
+    input logic link_lost_i
 );
 
   logic advance;
@@ -54,25 +55,25 @@ module ckb_wr_snoop
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
-      s1_txn_q <= '0;
+      s1_txn_q   <= '0;
       s1_laddr_q <= '0;
       s2_valid_q <= 1'b0;
-      s2_txn_q <= '0;
+      s2_txn_q   <= '0;
       s2_laddr_q <= '0;
-      s2_hit_q <= '0;
+      s2_hit_q   <= '0;
     end else if (link_lost_i) begin
       s1_valid_q <= 1'b0;
       s2_valid_q <= 1'b0;
     end else if (advance) begin
       s1_valid_q <= snp_valid_i;
       if (snp_valid_i) begin
-        s1_txn_q <= snp_flit_i.txn;
+        s1_txn_q   <= snp_flit_i.txn;
         s1_laddr_q <= snp_flit_i.addr[AddrW-1:LineOffW];
       end
       s2_valid_q <= s1_valid_q;
-      s2_txn_q <= s1_txn_q;
+      s2_txn_q   <= s1_txn_q;
       s2_laddr_q <= s1_laddr_q;
-      s2_hit_q <= compare & ~alloc_onehot_i;
+      s2_hit_q   <= compare & ~alloc_onehot_i;
     end else begin
       // a tracker that takes a new line while the snoop waits is not the one it looked for
       s2_hit_q <= s2_hit_q & ~alloc_onehot_i;
@@ -88,7 +89,7 @@ module ckb_wr_snoop
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       srsp_valid_q <= 1'b0;
-      srsp_flit_q <= '0;
+      srsp_flit_q  <= '0;
     end else if (link_lost_i) begin
       srsp_valid_q <= 1'b0;
     end else if (advance) begin
@@ -104,14 +105,17 @@ module ckb_wr_snoop
   end
 
   assign srsp_valid_o = srsp_valid_q;
-  assign srsp_flit_o = srsp_flit_q;
-  assign busy_o = s1_valid_q || s2_valid_q || srsp_valid_q;
+  assign srsp_flit_o  = srsp_flit_q;
 
   `include "ckb_assert.svh"
+  // The linter takes the disable clause of these assertions for a synchronous use of the reset
+  // verilator lint_off SYNCASYNCNET
   `CKB_ASSERT_HANDSHAKE(a_srsp_hs, srsp_valid_o, srsp_ready_i, srsp_flit_o)
   `CKB_ASSERT(a_snp_op, (snp_valid_i && snp_ready_o) |-> (snp_flit_i.op == OP_SNP_INV))
   // three cycles from SNP to SRSP while the response channel moves
-  `CKB_ASSERT(a_snp_latency, (snp_valid_i && snp_ready_o && !link_lost_i) ##1 srsp_ready_i[*2]
-      |=> srsp_valid_o)
+  `CKB_ASSERT(a_snp_latency,
+              (snp_valid_i && snp_ready_o && !link_lost_i) ##1 srsp_ready_i [* 2] |=> srsp_valid_o)
+
+  // verilator lint_on SYNCASYNCNET
 
 endmodule

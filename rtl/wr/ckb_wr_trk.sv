@@ -3,78 +3,77 @@ module ckb_wr_trk
   import ckb_pkg::*;
   import ckb_wr_pkg::*;
 #(
-    parameter int unsigned NumTrk = NumWrTrk,
+    parameter  int unsigned NumTrk  = NumWrTrk,
     localparam int unsigned TrkIdxW = (NumTrk > 1) ? $clog2(NumTrk) : 1
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
     // ALLOCATION
-    input  logic                          alloc_valid_i,
-    input  logic          [TrkIdxW-1:0]   alloc_idx_i,
-    input  ckb_trk_info_t                 alloc_info_i,
-    input  logic                          alloc_wait_i,
-    input  logic          [TrkIdxW-1:0]   alloc_wait_idx_i,
+    input logic                        alloc_valid_i,
+    input logic          [TrkIdxW-1:0] alloc_idx_i,
+    input ckb_trk_info_t               alloc_info_i,
+    input logic                        alloc_wait_i,
+    input logic          [TrkIdxW-1:0] alloc_wait_idx_i,
 
     // MERGE
-    input  logic                          merge_start_i,
-    input  logic          [TrkIdxW-1:0]   merge_idx_i,
-    input  logic          [WrSlotW-1:0]   merge_slot_i,
-    input  logic                          merge_done_i,
+    input logic               merge_start_i,
+    input logic [TrkIdxW-1:0] merge_idx_i,
+    input logic [WrSlotW-1:0] merge_slot_i,
+    input logic               merge_done_i,
 
     // CHAIN AND DOMAINS
-    input  logic          [ NumTrk-1:0]   head_i,
-    input  logic          [ NumDom-1:0]   dom_failed_i,
+    input logic [NumTrk-1:0] head_i,
+    input logic [NumDom-1:0] dom_failed_i,
 
     // GRANT
-    input  logic                          grant_valid_i,
-    input  logic          [TrkIdxW-1:0]   grant_idx_i,
-    input  logic                          grant_err_i,
-    output logic                          grant_unexpected_o,
+    input  logic               grant_valid_i,
+    input  logic [TrkIdxW-1:0] grant_idx_i,
+    input  logic               grant_err_i,
+    output logic               grant_unexpected_o,
 
     // SNOOP DECISION
-    input  logic          [ NumTrk-1:0]   snp_hit_i,
-    output logic          [ NumTrk-1:0]   snp_giveup_o,
+    input  logic [NumTrk-1:0] snp_hit_i,
+    output logic [NumTrk-1:0] snp_giveup_o,
 
     // COMMIT
-    input  logic                          pick_valid_i,
-    input  logic          [TrkIdxW-1:0]   pick_idx_i,
-    input  logic                          done_valid_i,
-    input  logic          [TrkIdxW-1:0]   done_idx_i,
-    input  logic                          done_end_i,     // the tracker ends, else it requests again
-    output logic          [ NumTrk-1:0]   rdy_write_o,
-    output logic          [ NumTrk-1:0]   rdy_rel_o,
-    output logic          [ NumTrk-1:0]   rdy_retry_o,
-    output logic          [ NumTrk-1:0]   rdy_silent_o,
-    output logic          [ NumTrk-1:0]   urgent_o,
+    input  logic               pick_valid_i,
+    input  logic [TrkIdxW-1:0] pick_idx_i,
+    input  logic               done_valid_i,
+    input  logic [TrkIdxW-1:0] done_idx_i,
+    input  logic               done_end_i,    // the tracker ends, else it requests again
+    output logic [ NumTrk-1:0] rdy_write_o,
+    output logic [ NumTrk-1:0] rdy_rel_o,
+    output logic [ NumTrk-1:0] rdy_retry_o,
+    output logic [ NumTrk-1:0] rdy_silent_o,
+    output logic [ NumTrk-1:0] urgent_o,
 
     // TABLE VIEWS
-    output ckb_trk_info_t                 info_o          [NumTrk],
-    output logic          [ NumTrk-1:0]   busy_o,
-    output logic          [ NumTrk-1:0]   line_tail_o,
-    output logic          [ NumTrk-1:0]   mergeable_o,
-    output logic          [ NumTrk-1:0]   freed_o,        // ends this cycle
-    output logic          [ NumTrk-1:0]   holding_o,      // requests or holds ownership
-    output logic                          quiet_o,        // nothing busy but parked trackers
+    output ckb_trk_info_t              info_o     [NumTrk],
+    output logic          [NumTrk-1:0] busy_o,
+    output logic          [NumTrk-1:0] line_tail_o,
+    output logic          [NumTrk-1:0] mergeable_o,
+    output logic          [NumTrk-1:0] freed_o,              // ends this cycle
+    output logic                       quiet_o,              // nothing busy but parked trackers
 
     // GET-OWNERSHIP OUT
-    output logic                          acq_valid_o,
-    input  logic                          acq_ready_i,
-    output ckb_flit_t                     acq_flit_o,
-    output logic          [AddrBytes-1:0] acq_apar_o,
+    output logic                      acq_valid_o,
+    input  logic                      acq_ready_i,
+    output ckb_flit_t                 acq_flit_o,
+    output logic      [AddrBytes-1:0] acq_apar_o,
 
     // CONTROL
-    input  logic          [          3:0] retry_max_i,
-    input  logic                          flush_i,
-    input  logic                          flush_force_i,
-    input  logic                          link_lost_i,
+    input logic [3:0] retry_max_i,
+    input logic       flush_i,
+    input logic       flush_force_i,
+    input logic       link_lost_i,
 
     // TIMEOUTS
-    input  logic                          tick_i,
-    input  logic          [          7:0] timeout_limit_i,
-    output logic                          to_valid_o,
-    output logic          [TrkIdxW-1:0]   to_idx_o,
-    input  logic                          to_ack_i
+    input  logic               tick_i,
+    input  logic [        7:0] timeout_limit_i,
+    output logic               to_valid_o,
+    output logic [TrkIdxW-1:0] to_idx_o,
+    input  logic               to_ack_i
 );
 
   // TRACKER STATE
@@ -102,6 +101,7 @@ module ckb_wr_trk
   logic acq_pick_valid;
   logic acq_take;
   logic [NumTrk-1:0] unexpected;
+  logic [NumTrk-1:0] holding;  // requests or holds ownership
 
   for (genvar t = 0; t < NumTrk; t++) begin : g_view
     assign fail_any[t] = fail_q[t] || flush_i ||
@@ -109,7 +109,7 @@ module ckb_wr_trk
     assign busy_o[t] = (state_q[t] != TRK_IDLE);
     assign info_o[t] = info_q[t];
     assign freed_o[t] = done_valid_i && done_end_i && (done_idx_i == TrkIdxW'(t));
-    assign holding_o[t] = (state_q[t] != TRK_IDLE) && (state_q[t] != TRK_WAIT);
+    assign holding[t] = (state_q[t] != TRK_IDLE) && (state_q[t] != TRK_WAIT);
     assign req_vec[t] = (state_q[t] == TRK_REQ) && !fail_any[t] &&
         ((retry_q[t] < retry_max_i) || head_i[t]);
     assign rdy_write_o[t] = (state_q[t] == TRK_OWN) && !fail_any[t] && !give_up_q[t] &&
@@ -155,8 +155,8 @@ module ckb_wr_trk
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       acq_valid_q <= 1'b0;
-      acq_flit_q <= '0;
-      acq_apar_q <= '0;
+      acq_flit_q  <= '0;
+      acq_apar_q  <= '0;
     end else if (link_lost_i) begin
       acq_valid_q <= 1'b0;
     end else if (acq_take) begin
@@ -172,8 +172,8 @@ module ckb_wr_trk
   end
 
   assign acq_valid_o = acq_valid_q;
-  assign acq_flit_o = acq_flit_q;
-  assign acq_apar_o = acq_apar_q;
+  assign acq_flit_o  = acq_flit_q;
+  assign acq_apar_o  = acq_apar_q;
 
   // NEXT STATE
   // Every event of the cycle lands in one next state: allocation, wait release, issue, grant,
@@ -189,8 +189,7 @@ module ckb_wr_trk
     assign wait_over = freed_o[wait_idx_q[t]];
 
     // Snoop outcome on the state after this cycle's grant
-    assign granted_now = grant_hit &&
-        ((state_q[t] == TRK_ACQ) || (state_q[t] == TRK_PARK));
+    assign granted_now = grant_hit && ((state_q[t] == TRK_ACQ) || (state_q[t] == TRK_PARK));
     assign own_after = (state_q[t] == TRK_OWN) || granted_now;
     assign endable_after = head_i[t] || fail_any[t] || give_up_q[t] ||
         (granted_now && (snoop_seen_q[t] || grant_err_i || (state_q[t] == TRK_PARK)));
@@ -244,7 +243,7 @@ module ckb_wr_trk
                 must_end_d[t] = 1'b1;
               end else begin
                 give_up_d[t] = 1'b1;
-                retry_d[t] = (retry_q[t] == 4'hF) ? retry_q[t] : retry_q[t] + 1'b1;
+                retry_d[t]   = (retry_q[t] == 4'hF) ? retry_q[t] : retry_q[t] + 1'b1;
               end
             end
           end else if (flush_force_i) begin
@@ -275,7 +274,7 @@ module ckb_wr_trk
         TRK_PARK: begin
           if (grant_hit) begin
             state_d[t] = TRK_OWN;
-            fail_d[t] = 1'b1;
+            fail_d[t]  = 1'b1;
           end
         end
         TRK_DEAD: begin
@@ -305,7 +304,7 @@ module ckb_wr_trk
       // link loss ends everything without messages; the commit pipeline drops its own
       if (link_lost_i && (state_q[t] != TRK_IDLE) && (state_q[t] != TRK_PIPE)) begin
         state_d[t] = TRK_DEAD;
-        fail_d[t] = 1'b1;
+        fail_d[t]  = 1'b1;
       end
     end
 
@@ -363,7 +362,7 @@ module ckb_wr_trk
           line_tail_q[t] <= 1'b0;
         end
         if (merge_start_i && (merge_idx_i == TrkIdxW'(t))) begin
-          merging_q[t] <= 1'b1;
+          merging_q[t]   <= 1'b1;
           info_q[t].slot <= merge_slot_i;
         end else if (merge_done_i && (merge_idx_i == TrkIdxW'(t))) begin
           merging_q[t] <= 1'b0;
@@ -375,7 +374,9 @@ module ckb_wr_trk
   assign grant_unexpected_o = |unexpected;
 
   // TIMEOUT REPORT
-  logic [NumTrk-1:0] to_onehot;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [NumTrk-1:0] to_onehot;  // the index is used
+  // verilator lint_on UNUSEDSIGNAL
   logic to_any;
 
   ckb_wr_pick #(
@@ -405,18 +406,21 @@ module ckb_wr_trk
 
   // ASSERTIONS
   `include "ckb_assert.svh"
+  // The linter takes the disable clause of these assertions for a synchronous use of the reset
+  // verilator lint_off SYNCASYNCNET
   `CKB_ASSERT_HANDSHAKE(a_acq_hs, acq_valid_o, acq_ready_i, {acq_flit_o, acq_apar_o})
   `CKB_ASSERT(a_alloc_idle, alloc_valid_i |-> (state_q[alloc_idx_i] == TRK_IDLE))
-  `CKB_ASSERT(a_pick_ready, pick_valid_i |->
-      (rdy_write_o[pick_idx_i] || rdy_rel_o[pick_idx_i] || rdy_retry_o[pick_idx_i] ||
-       rdy_silent_o[pick_idx_i]))
+  `CKB_ASSERT(
+      a_pick_ready,
+      pick_valid_i |-> (rdy_write_o[pick_idx_i] || rdy_rel_o[pick_idx_i] || rdy_retry_o[pick_idx_i] || rdy_silent_o[pick_idx_i]))
   `CKB_ASSERT(a_done_pipe, done_valid_i |-> (state_q[done_idx_i] == TRK_PIPE))
   `CKB_ASSERT(a_pick_not_given_up, pick_valid_i |-> !snp_giveup_o[pick_idx_i])
-  `CKB_ASSERT(a_snoop_hit_onehot, $onehot0(snp_hit_i & holding_o))
+  `CKB_ASSERT(a_snoop_hit_onehot, $onehot0(snp_hit_i & holding))
   `CKB_ASSERT(a_merge_target, merge_start_i |-> mergeable_o[merge_idx_i])
   // no ownership after the release, the write-line or a flush
-  `CKB_ASSERT(a_end_frees, (done_valid_i && done_end_i) |=> (state_q[$past(done_idx_i)] == TRK_IDLE))
-  `CKB_ASSERT(a_quiet_no_owner, quiet_o |-> ((holding_o & ~parked) == '0))
+  `CKB_ASSERT(a_end_frees, (done_valid_i && done_end_i) |=> (state_q[$past(done_idx_i)
+                           ] == TRK_IDLE))
+  `CKB_ASSERT(a_quiet_no_owner, quiet_o |-> ((holding & ~parked) == '0))
 
 `ifndef SYNTHESIS
   // at most one tracker per line requests or holds ownership
@@ -425,7 +429,7 @@ module ckb_wr_trk
     line_clash = 1'b0;
     for (int unsigned a = 0; a < NumTrk; a++) begin
       for (int unsigned b = a + 1; b < NumTrk; b++) begin
-        if (holding_o[a] && holding_o[b] && (info_q[a].laddr == info_q[b].laddr)) begin
+        if (holding[a] && holding[b] && (info_q[a].laddr == info_q[b].laddr)) begin
           line_clash = 1'b1;
         end
       end
@@ -433,5 +437,7 @@ module ckb_wr_trk
   end
   `CKB_ASSERT(a_one_owner_per_line, !line_clash)
 `endif
+
+  // verilator lint_on SYNCASYNCNET
 
 endmodule

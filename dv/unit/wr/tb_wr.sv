@@ -15,13 +15,13 @@ module tb_wr;
   // TEST SETTINGS
   string test_name;
   int num_bursts;
-  int snoop_pct;        // chance per cycle of a cache request
+  int snoop_pct;  // chance per cycle of a cache request
   int null_pct;
   int drop_pct;
   int partial_pct;
-  int merge_pct;        // next burst starts on the last line of the previous one of its ID
+  int merge_pct;  // next burst starts on the last line of the previous one of its ID
   int num_ids;
-  int line_pool;        // lines in use, few so that they collide
+  int line_pool;  // lines in use, few so that they collide
   int lines_max;
   int valid_pct;
   int grant_lat_min;
@@ -182,8 +182,8 @@ module tb_wr;
   entry_t ents[int];
   burst_t bursts[int];
   int dom_pend[NumDom][$];  // writes not yet visible, in AW order per domain
-  int b_expect[64][$];      // bursts per ID in AW order
-  int tag_owner[256];       // entry holding each data tag, or -1
+  int b_expect[64][$];  // bursts per ID in AW order
+  int tag_owner[256];  // entry holding each data tag, or -1
   int num_entries;
   int bursts_done;
   int writes_seen;
@@ -274,16 +274,25 @@ module tb_wr;
       for (int k = 0; k < lines; k++) begin
         ckb_wline_t w;
         ckb_wline_kind_e kind;
-        kind = chance(null_pct) ? WL_NULL : WL_WRITE;
+        kind  = chance(null_pct) ? WL_NULL : WL_WRITE;
         entry = num_entries++;
         // a data tag may be reused only once its earlier line is visible
-        while (tag_owner[entry % 256] >= 0) @(posedge clk);
+        while (tag_owner[entry%256] >= 0) @(posedge clk);
         w = make_line(entry, burst, id, line, kind, (k == 0), (k == lines - 1));
-        ents[entry] = '{burst, id, dom_of(id), (dmode != DMODE_RELAXED), (kind == WL_WRITE),
-                        line, w.mask, 1'b0, 1'b0};
+        ents[entry] = '{
+            burst,
+            id,
+            dom_of(id),
+            (dmode != DMODE_RELAXED),
+            (kind == WL_WRITE),
+            line,
+            w.mask,
+            1'b0,
+            1'b0
+        };
         bursts[burst].entries.push_back(entry);
         if (kind == WL_WRITE) begin
-          tag_owner[entry % 256] = entry;
+          tag_owner[entry%256] = entry;
           dom_pend[dom_of(id)].push_back(entry);
         end
         entry_fifo.push_back(w);
@@ -379,7 +388,7 @@ module tb_wr;
     bit ordered;
     logic [LineBytes-1:0] mask_union;
     covered.delete();
-    line = int'(f.addr[AddrW-1:LineOffW]);
+    line   = int'(f.addr[AddrW-1:LineOffW]);
     newest = -1;
     if (f.addr[LineOffW-1:0] != '0) fail("write-line address not line aligned");
     for (int b = 0; b < LineBytes; b++) begin
@@ -387,14 +396,17 @@ module tb_wr;
         int found;
         found = -1;
         for (int t = 0; t < 256; t++) begin
-          if ((tag_owner[t] >= 0) && (tag_byte(tag_owner[t], b) == data[8*b+:8]) &&
-              (int'(ents[tag_owner[t]].line) == line) && ents[tag_owner[t]].mask[b]) begin
+          if ((tag_owner[t] >= 0) && (tag_byte(
+                  tag_owner[t], b
+              ) == data[8*b+:8]) && (int'(ents[tag_owner[t]].line) == line) &&
+                  ents[tag_owner[t]].mask[b]) begin
             found = tag_owner[t];
           end
         end
         if (found < 0) begin
-          fail($sformatf("write-line %0h byte %0d carries data %0h of no pending write", line, b,
-                         data[8*b+:8]));
+          fail($sformatf(
+               "write-line %0h byte %0d carries data %0h of no pending write", line, b, data[8*b+:8]
+               ));
           return;
         end
         if (found > newest) newest = found;
@@ -412,8 +424,14 @@ module tb_wr;
         e = dom_pend[dom][k];
         if (e > newest) break;
         if (int'(ents[e].line) != line) begin
-          fail($sformatf("domain %0d: write %0d (line %0h) visible before older write %0d (line %0h)",
-                         dom, newest, line, e, ents[e].line));
+          fail($sformatf(
+               "domain %0d: write %0d (line %0h) visible before older write %0d (line %0h)",
+               dom,
+               newest,
+               line,
+               e,
+               ents[e].line
+               ));
         end else begin
           covered.push_back(e);
         end
@@ -423,15 +441,17 @@ module tb_wr;
     end
     mask_union = '0;
     foreach (covered[k]) mask_union |= ents[covered[k]].mask;
-    if (mask_union != f.mask) fail($sformatf("write-line mask %h, expected %h", f.mask, mask_union));
+    if (mask_union != f.mask)
+      fail($sformatf("write-line mask %h, expected %h", f.mask, mask_union));
     for (int b = 0; b < LineBytes; b++) begin
       if (f.mask[b]) begin
         int writer;
         writer = -1;
         foreach (covered[k]) if (ents[covered[k]].mask[b]) writer = covered[k];
         if ((writer >= 0) && (data[8*b+:8] != tag_byte(writer, b))) begin
-          fail($sformatf("write-line %0h byte %0d from write %0d, expected %0d", line, b,
-                         data[8*b+:8], writer));
+          fail($sformatf(
+               "write-line %0h byte %0d from write %0d, expected %0d", line, b, data[8*b+:8], writer
+               ));
         end
         memory[line][b] = data[8*b+:8];
       end
@@ -443,7 +463,7 @@ module tb_wr;
       int e;
       e = covered[k];
       ents[e].visible = 1'b1;
-      tag_owner[e % 256] = -1;
+      tag_owner[e%256] = -1;
       for (int j = 0; j < dom_pend[ents[e].dom].size(); j++) begin
         if (dom_pend[ents[e].dom][j] == e) begin
           dom_pend[ents[e].dom].delete(j);
@@ -455,7 +475,7 @@ module tb_wr;
     if (covered.size() > 1) merged_seen++;
   endtask
 
-  int wack_cover[int][$];  // entries completed by each write-ack, by ack number
+  int wack_cover [int][$];  // entries completed by each write-ack, by ack number
   int wack_count;
 
   always @(posedge clk or negedge rst_n) begin
@@ -477,7 +497,7 @@ module tb_wr;
         if (acq_flit.op != OP_GET_OWN) fail("acquire channel carries another op");
         if (acq_apar != odd_par_addr(acq_flit.addr)) fail("get-ownership address parity");
         g.line = acq_flit.addr[AddrW-1:LineOffW];
-        g.txn = acq_flit.txn;
+        g.txn  = acq_flit.txn;
         getown_q.push_back(g);
       end
       acq_ready <= chance(acq_ready_pct);
@@ -486,7 +506,7 @@ module tb_wr;
       for (int k = 0; k < getown_q.size(); k++) begin
         int line;
         bit older;
-        line = int'(getown_q[k].line);
+        line  = int'(getown_q[k].line);
         older = 1'b0;
         for (int j = 0; j < k; j++) if (int'(getown_q[j].line) == line) older = 1'b1;
         if (!older && (owner[line] == OWN_NONE) && !snoop_out[line]) begin
@@ -535,7 +555,7 @@ module tb_wr;
         if (!beat0_held) begin
           if (dato_hdr.beat != 1'b0) fail("DAT out beat 1 without beat 0");
           beat0_data = dato_data;
-          beat0_txn = dato_hdr.txn;
+          beat0_txn  = dato_hdr.txn;
           beat0_held = 1'b1;
         end else begin
           if (dato_hdr.beat != 1'b1) fail("DAT out beat 0 twice");
@@ -584,7 +604,7 @@ module tb_wr;
       for (int k = 0; k < rsp_q.size(); k++) begin
         if (rsp_q[k].due <= int'(now)) begin
           rsp_valid <= 1'b1;
-          rsp_flit <= rsp_q[k].flit;
+          rsp_flit  <= rsp_q[k].flit;
           if (rsp_q[k].flit.op == OP_WR_ACK) begin
             for (int j = 0; j < wack_cover[int'(rsp_q[k].flit.mask)].size(); j++) begin
               ents[wack_cover[int'(rsp_q[k].flit.mask)][j]].acked = 1'b1;
@@ -628,7 +648,7 @@ module tb_wr;
         snp_valid <= 1'b0;
       end
       if ((!snp_valid || snp_ready) && (snp_send_q.size() != 0)) begin
-        snp_flit <= snp_send_q.pop_front();
+        snp_flit  <= snp_send_q.pop_front();
         snp_valid <= 1'b1;
       end
       // the bound holds while the response channel takes flits, so stalled cycles are not counted
@@ -703,8 +723,13 @@ module tb_wr;
         end else begin
           burst = b_expect[id].pop_front();
           if (b_resp[0] != bursts[burst].resp) begin
-            fail($sformatf("burst %0d ID %0d: B %s, expected %s", burst, id, b_resp[0].name(),
-                           bursts[burst].resp.name()));
+            fail($sformatf(
+                 "burst %0d ID %0d: B %s, expected %s",
+                 burst,
+                 id,
+                 b_resp[0].name(),
+                 bursts[burst].resp.name()
+                 ));
           end
           for (int k = 0; k < bursts[burst].entries.size(); k++) begin
             int e;
@@ -723,8 +748,8 @@ module tb_wr;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int i = 0; i < 4; i++) begin
-        if (fault[i].valid) fail($sformatf("unexpected fault %s index %0d", fault[i].code.name(),
-                                           fault[i].index));
+        if (fault[i].valid)
+          fail($sformatf("unexpected fault %s index %0d", fault[i].code.name(), fault[i].index));
       end
     end
   end
@@ -757,7 +782,7 @@ module tb_wr;
     crd_loop = 20;
     dmode = DMODE_PER_ID;
     case (test_name)
-      "main": ;
+      "main":  ;
       "snoop": begin
         snoop_pct = 30;
         srsp_ready_pct = 90;
@@ -855,16 +880,17 @@ module tb_wr;
     if (!flush_done) fail("engine not idle at the end");
     if (port_idle != '1) fail("burst slots still busy at the end");
     for (int d = 0; d < NumDom; d++) begin
-      if (dom_pend[d].size() != 0) fail($sformatf("domain %0d has %0d writes never visible", d,
-                                                  dom_pend[d].size()));
+      if (dom_pend[d].size() != 0)
+        fail($sformatf("domain %0d has %0d writes never visible", d, dom_pend[d].size()));
     end
-    $display("wr %s: bursts %0d, write-lines %0d, merged %0d, snoops %0d, returned %0d",
-             test_name, bursts_done, writes_seen, merged_seen, snoops_sent, returned_seen);
+    $display("wr %s: bursts %0d, write-lines %0d, merged %0d, snoops %0d, returned %0d", test_name,
+             bursts_done, writes_seen, merged_seen, snoops_sent, returned_seen);
     if (test_name == "perf") begin
       real rate;
       rate = real'(writes_seen) / real'(perf_last - perf_first + 1);
-      $display("wr perf: %0d lines in %0d cycles, %0.3f lines per cycle, %0.1f%% of 32 bytes per cycle",
-               writes_seen, perf_last - perf_first + 1, rate, rate * 200.0);
+      $display(
+          "wr perf: %0d lines in %0d cycles, %0.3f lines per cycle, %0.1f%% of 32 bytes per cycle",
+          writes_seen, perf_last - perf_first + 1, rate, rate * 200.0);
       if (rate < 0.45) fail("full-line write rate below 90% of 32 bytes per cycle");
     end
     if (errors == 0) $display("wr %s: 1 passed, 0 failed", test_name);
