@@ -340,9 +340,12 @@ module ckb_fab
   logic      [         FlitBytes-1:0] snp_chk_par;
   logic                               snp_data_err;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                               snp_new;
+  logic                               snp_bypass;
   logic                               snp_push;
   logic                               snp_push_ready;
   logic                               snp_pop_valid;
+  ckb_flit_t                          snp_head;
   logic                               snp_pop;
   logic      [                   1:0] snp_free;
   logic      [$clog2(SnpDepth+1)-1:0] snp_count;
@@ -369,7 +372,11 @@ module ckb_fab
       .data_err_o(snp_data_err)
   );
 
-  assign snp_push = snp_chk_valid && !snp_hdr_err && link_ok;
+  // A checked snoop goes straight to the engine when the buffer is empty, to keep the snoop
+  // response within its cycle budget. It is buffered only if the engine does not take it.
+  assign snp_new    = snp_chk_valid && !snp_hdr_err && link_ok;
+  assign snp_bypass = snp_new && !snp_pop_valid && snp_ready_i;
+  assign snp_push   = snp_new && !snp_bypass;
 
   ckb_fifo #(
       .Width($bits(ckb_flit_t)),
@@ -383,13 +390,14 @@ module ckb_fab
       .push_data_i (snp_chk_flit),
       .pop_valid_o (snp_pop_valid),
       .pop_ready_i (snp_ready_i),
-      .pop_data_o  (snp_flit_o),
+      .pop_data_o  (snp_head),
       .count_o     (snp_count)
   );
 
-  assign snp_valid_o = snp_pop_valid && link_ok;
-  assign snp_pop     = snp_valid_o && snp_ready_i;
-  assign snp_free    = 2'(snp_pop) + 2'(snp_chk_valid && snp_hdr_err);
+  assign snp_valid_o = (snp_pop_valid || snp_new) && link_ok;
+  assign snp_flit_o  = snp_pop_valid ? snp_head : snp_chk_flit;
+  assign snp_pop     = snp_pop_valid && link_ok && snp_ready_i;
+  assign snp_free    = 2'(snp_pop) + 2'(snp_bypass) + 2'(snp_chk_valid && snp_hdr_err);
 
   ckb_fab_rx_crd #(
       .Depth(SnpDepth)
@@ -606,6 +614,7 @@ module ckb_fab
 
   `include "ckb_assert.svh"
   `CKB_ASSERT(a_snp_buf_room, snp_push |-> snp_push_ready)
+  `CKB_ASSERT(a_snp_one_out, !(snp_pop && snp_bypass))
   `CKB_ASSERT(a_snp_buf_range, snp_count <= ($clog2(SnpDepth + 1))'(SnpDepth))
   `CKB_ASSERT(a_pool_range, (acq_crd <= CrdW'(CrdMax)) && (srsp_crd <= CrdW'(CrdMax)))
   `CKB_ASSERT(a_req_valid_up, fab_req_valid_o |-> link_up_o)

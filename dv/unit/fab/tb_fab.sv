@@ -584,6 +584,32 @@ module tb_fab;
     int since;
     int got;
     int prior;
+    // an empty buffer passes a snoop two edges after the pins, and SRSP leaves one edge after
+    // its valid, which leaves the engine three cycles of the six-cycle snoop budget
+    give_credits(0, 0, 0, 1);
+    snp_ready = 1'b1;
+    fab_snp_valid = 1'b1;
+    fab_snp_flit = make_flit(OP_SNP_INV, 44, 40'h44_0000_0000);
+    fab_snp_par = gen_par(fab_snp_flit);
+    #0.1;
+    if (snp_valid) fail("snoop presented in its pin cycle");
+    step();
+    fab_snp_valid = 1'b0;
+    #0.1;
+    if (snp_valid) fail("snoop presented one edge after the pins");
+    step();
+    #0.1;
+    if (!snp_valid || snp_flit.txn != 8'd44) fail("snoop not presented two edges after the pins");
+    srsp_valid = 1'b1;
+    srsp_flit  = make_flit(OP_SNP_RSP, 44, 40'h44_0000_0000);
+    #0.1;
+    if (!srsp_ready) fail("SRSP not ready with a credit");
+    step();
+    srsp_valid = 1'b0;
+    #0.1;
+    if (!fab_srsp_valid || fab_srsp_flit[15:8] != 8'd44)
+      fail("SRSP not driven one edge after valid");
+    step(3);
     // good snoop reaches the engine, bad snoop is dropped and reported
     flit = make_flit(OP_SNP_INV, 12, 40'h55_0000_0040);
     snp_ready = 1'b0;
