@@ -494,6 +494,23 @@ module tb_ctrl;
     cycles(3);
     expect_true(fault_pulses >= 1, "impossible state reported");
     expect_true(state == STATE_FLUSH || state == STATE_SAFE, "impossible state leads to a flush");
+
+    // Impossible apply status and link restart state
+    fault_pulses = 0;
+    @(negedge clk);
+    force u_ctrl.apply_q = ckb_apply_e'(3'd7);
+    @(negedge clk);
+    release u_ctrl.apply_q;
+    cycles(3);
+    expect_true(fault_pulses >= 1 && apply_status == APPLY_IDLE,
+                "impossible apply status reported and cleared");
+    fault_pulses = 0;
+    @(negedge clk);
+    force u_ctrl.link_q = type(u_ctrl.link_q)'(2'd3);
+    @(negedge clk);
+    release u_ctrl.link_q;
+    cycles(40);
+    expect_true(fault_pulses >= 1 && link_en, "impossible link state reported and recovered");
   endtask
 
   always @(posedge clk) begin
