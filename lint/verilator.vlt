@@ -1,1 +1,7 @@
 `verilator_config
+
+// The package holds constants for both variants, the register header and the testbench.
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/ckb_pkg.sv"
+
+// The synchronizer's last stage is the synchronous flop that drives every asynchronous reset.
+lint_off -rule SYNCASYNCNET -file "*rtl/common/ckb_rst_sync.sv"
