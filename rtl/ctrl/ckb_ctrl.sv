@@ -43,8 +43,7 @@ module ckb_ctrl
   `include "ckb_assert.svh"
 
   // RESET VALUES
-  // One window covers the whole address space and the engine pools are split evenly, so
-  // the caps of every port sum to no more than the pool.
+  // Whole-space window, engine pools split evenly
   function automatic ckb_port_cfg_t port_cfg_reset();
     ckb_port_cfg_t cfg;
     cfg = '0;
@@ -145,8 +144,8 @@ module ckb_ctrl
             apply_d   = APPLY_DONE;
           end
 
-          // A port taken in this cycle already has its latest shadow, so it is left out
-          // of a new request even though its written flag is still high.
+          // A port taken in this cycle already has its latest shadow. It is left out of a
+          // new request although its written flag is still high.
           if (apply_i) begin
             pending_d = (pending_q | shadow_written_i) & ~(copy ? pending_q : '0);
             if (pending_d != '0) begin
@@ -202,10 +201,9 @@ module ckb_ctrl
   end
 
   // LINK RESTART
-  // A forced end may have lost a message the home waits on, and a flush ended by force
-  // leaves parked trackers. Withdrawing the link request makes the home clear the bridge as
-  // owner and complete its snoops, so the request is dropped once the flush is over and
-  // raised again after the link has fallen.
+  // Drop the link request after a flush that saw a forced end, and raise it again once the
+  // link has fallen. A lost message or a parked tracker may hold a line at the home, which
+  // clears the bridge as owner and completes its snoops when the link goes down.
   always_comb begin
     forced_seen_d = forced_seen_q || forced_end_i || force_q;
     restart_d = restart_q;
@@ -283,8 +281,8 @@ module ckb_ctrl
   end
 
   // OUTPUTS
-  // The written flags are cleared in the same cycle as the copy, so a shadow write in
-  // that cycle keeps its flag and is taken by the next transfer.
+  // The written flags clear in the copy cycle itself. A shadow write in that cycle keeps
+  // its flag for the next transfer.
   assign shadow_taken_o = copy ? pending_q : '0;
   assign state_o = state_q;
   assign apply_status_o = apply_q;

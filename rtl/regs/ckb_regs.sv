@@ -55,8 +55,7 @@ module ckb_regs
   `include "ckb_assert.svh"
 
   // RESET VALUES
-  // One window covers the whole address space and the engine pools are split evenly, so
-  // the caps of every port sum to no more than the pool.
+  // Whole-space window, engine pools split evenly
   function automatic ckb_port_cfg_t port_cfg_reset();
     ckb_port_cfg_t cfg;
     cfg = '0;
@@ -311,8 +310,8 @@ module ckb_regs
   end
 
   // APB
-  // Read data and the error flag are taken in every cycle that psel is high, so the access
-  // phase drives them from flops and a transfer that overlaps reset still completes.
+  // Read data and the error flag are loaded in every cycle with psel high. The access phase
+  // then drives them from flops, and a transfer that overlaps reset still completes.
   logic access;
   logic write_commit;
   logic [31:0] wmask;
@@ -331,8 +330,8 @@ module ckb_regs
   end
 
   // WRITES
-  // The merge starts from the written register alone, so status inputs and the active
-  // configuration stay off the write path.
+  // Merge with the written register only, to keep status inputs and the active
+  // configuration off the write path.
   logic [31:0] write_old;
 
   always_comb begin
@@ -395,7 +394,7 @@ module ckb_regs
             if (sel_port == PortIdxW'(p)) begin
               cfg = shadow_q[p];
               unique case (sel_field)
-                // The reserved mode 3 is never stored, the field keeps its value.
+                // Reserved mode 3 is never stored
                 FIELD_DMODE: begin
                   if (merged[1:0] != 2'd3) begin
                     cfg.dmode = ckb_dmode_e'(merged[1:0]);
@@ -483,7 +482,7 @@ module ckb_regs
   assign inj_point_o = inj_point_q;
   assign inj_bit_o = inj_bit_q;
 
-  // The privilege attributes are not checked, every access is allowed.
+  // Privilege attributes are not checked
   logic unused_prot;
   assign unused_prot = ^pprot_i;
 
