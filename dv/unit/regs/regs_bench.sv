@@ -444,6 +444,51 @@ module regs_bench
     expect_true(state == target, $sformatf("state reaches %s", target.name()));
   endtask
 
+  // Random accesses against a model of the map, then one transfer of every port
+  task automatic check_random(input int count);
+    logic [31:0] model[int];
+    foreach (map[i]) model[i] = (map[i].offset == 12'h004) ? 32'h0000_0004 : map[i].reset;
+    for (int n = 0; n < count; n++) begin
+      int i;
+      entry_t e;
+      logic [31:0] data;
+      logic [3:0] strb;
+      i = $urandom_range(map.size() - 1);
+      e = map[i];
+      data = $urandom();
+      strb = 4'($urandom());
+      if (e.access == ACC_WO) continue;
+      if (e.offset == 12'h030) data[31] = 1'b0;
+      if ($urandom_range(1) == 0) begin
+        check_read(e.offset, model[i], 1'b0, {e.name, " random read"});
+      end else if (e.access == ACC_RW) begin
+        logic [31:0] merged;
+        write_reg(e.offset, data, strb);
+        merged = merge(model[i], data, strb) & e.mask;
+        if (e.mask == 32'h3 && merged[1:0] == 2'd3) merged = model[i];
+        model[i] = merged;
+      end else begin
+        write_reg(e.offset, data, strb, e.access == ACC_RO);
+      end
+    end
+
+    // Apply copies every shadow block to its active block
+    write_reg(12'h008, 32'h1);
+    repeat (20) @(posedge clk_i);
+    foreach (map[i]) begin
+      if (map[i].offset >= 12'h100 && map[i].offset < 12'h200) begin
+        check_read(map[i].offset + 12'h100, model[i], 1'b0, {map[i].name, " after apply"});
+      end
+    end
+
+    // Back to reset values
+    foreach (map[i]) begin
+      if (map[i].access == ACC_RW) write_reg(map[i].offset, map[i].reset);
+    end
+    write_reg(12'h008, 32'h1);
+    repeat (20) @(posedge clk_i);
+  endtask
+
   task automatic check_commands();
     logic [11:0] shadow_qos;
     logic [11:0] active_qos;
@@ -512,6 +557,7 @@ module regs_bench
     check_access();
     check_unmapped();
     check_status();
+    check_random(600);
     check_commands();
 
     // A forced end is shown and blocks resume until reset
