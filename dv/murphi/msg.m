@@ -645,3 +645,15 @@ liveness "all idle can be reached"
   & acq_count = 0 & rel_count = 0 & ack_count = 0
   & (forall l: line_t do !snp[l] & srsp[l] = NO_RSP & busy[l].kind = FREE_LINE end)
   & (forall t: trk_t do !grant[t] end);
+
+-- REACHED STATES
+
+cover "snoop returns an owned line" exists l: line_t do srsp[l] = RETURNED end;
+cover "release after grant with snoop-seen" exists t: trk_t do trk[t].st = T_RELEASE end;
+cover "get-ownership held behind own release" acq_count > 0 & owner[acq[0].line] = BRIDGE & rel_count > 0;
+cover "retry budget spent" exists t: trk_t do trk[t].st = T_ISSUE & trk[t].retries = RETRY_MAX end;
+cover "home waits for a release" exists l: line_t do busy[l].kind != FREE_LINE & busy[l].phase = WAIT_RELEASE end;
+cover "same-line merge" trk[1].st = T_MERGED;
+cover "link lost with a write in flight" !link_up & (score[0].failed | score[1].failed);
+cover "write after link bring-up" score[1].late & score[1].applied;
+cover "CPU data overwritten by the bridge" exists l: line_t do latest[l] = CPU_WRITES + 1 end;
