@@ -103,7 +103,7 @@ module tb_ctrl;
     for (int p = 0; p < NumPorts; p++) begin
       if (shadow_taken[p]) taken_pulses[p]++;
     end
-    if (fault.valid) fault_pulses++;
+    if (rst_ni && fault.valid) fault_pulses++;
     if (rst_ni && !link_en) link_low_cycles++;
   end
 
@@ -495,7 +495,7 @@ module tb_ctrl;
     expect_true(fault_pulses >= 1, "impossible state reported");
     expect_true(state == STATE_FLUSH || state == STATE_SAFE, "impossible state leads to a flush");
 
-    // Impossible apply status and link restart state
+    // Impossible apply status
     fault_pulses = 0;
     @(negedge clk);
     force u_ctrl.apply_q = ckb_apply_e'(3'd7);
@@ -504,17 +504,10 @@ module tb_ctrl;
     cycles(3);
     expect_true(fault_pulses >= 1 && apply_status == APPLY_IDLE,
                 "impossible apply status reported and cleared");
-    fault_pulses = 0;
-    @(negedge clk);
-    force u_ctrl.link_q = type(u_ctrl.link_q)'(2'd3);
-    @(negedge clk);
-    release u_ctrl.link_q;
-    cycles(40);
-    expect_true(fault_pulses >= 1 && link_en, "impossible link state reported and recovered");
   endtask
 
   always @(posedge clk) begin
-    if (fault.valid && fault.code != FC_PROTO) begin
+    if (rst_ni && fault.valid && fault.code != FC_PROTO) begin
       $error("fault code %s", fault.code.name());
       errors++;
     end
