@@ -55,6 +55,7 @@ module ckb_rd
   localparam int unsigned CreditW = $clog2(OutDepth + 1);
   localparam int unsigned PortIdxW = (NumPorts > 1) ? $clog2(NumPorts) : 1;
   localparam int unsigned RowParLsb = HalfW;
+  localparam int unsigned RowUsedW = HalfW + HalfBytes;
   localparam int unsigned RowBitW = 9;
 
   typedef struct packed {
@@ -331,16 +332,11 @@ module ckb_rd
   );
 
   // BEAT GENERATORS
-  logic      [NumPorts-1:0] beat_valid;
-  logic      [NumPorts-1:0] beat_issue;
-  logic      [    TrkW-1:0] beat_trk   [NumPorts];
-  logic      [BufAddrW-1:0] beat_row   [NumPorts];
-  logic      [NumPorts-1:0] beat_upper;
-  logic      [NumPorts-1:0] beat_last;
-  logic      [  AxiIdW-1:0] beat_id    [NumPorts];
-  ckb_resp_e                beat_resp  [NumPorts];
-  logic      [NumPorts-1:0] beat_zero;
-  logic      [ RdSlotW-1:0] beat_slot  [NumPorts];
+  logic       [NumPorts-1:0] beat_valid;
+  logic       [NumPorts-1:0] beat_read;
+  logic       [NumPorts-1:0] beat_issue;
+  logic       [BufAddrW-1:0] beat_row   [NumPorts];
+  beat_info_t                beat_info  [NumPorts];
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_gen
     ckb_rd_gen #(
@@ -356,33 +352,36 @@ module ckb_rd
         .zero_i      (trk_zero),
         .resp_i      (trk_resp),
         .beat_valid_o(beat_valid[p]),
+        .beat_read_o (beat_read[p]),
         .beat_issue_i(beat_issue[p]),
-        .beat_trk_o  (beat_trk[p]),
+        .beat_trk_o  (beat_info[p].trk),
         .beat_row_o  (beat_row[p]),
-        .beat_upper_o(beat_upper[p]),
-        .beat_last_o (beat_last[p]),
-        .beat_id_o   (beat_id[p]),
-        .beat_resp_o (beat_resp[p]),
-        .beat_zero_o (beat_zero[p]),
-        .beat_slot_o (beat_slot[p]),
+        .beat_upper_o(beat_info[p].upper),
+        .beat_last_o (beat_info[p].last),
+        .beat_id_o   (beat_info[p].id),
+        .beat_resp_o (beat_info[p].resp),
+        .beat_zero_o (beat_info[p].zero),
+        .beat_slot_o (beat_info[p].slot),
         .done_o      (done[p]),
         .done_trk_o  (done_trk[p])
     );
   end
 
   // READ PORT ARBITRATION
-  // Each port holds credits for its output queue, counting beats still in the read pipeline.
-  logic       [ CreditW-1:0] credit_q   [NumPorts];
-  logic       [NumPorts-1:0] issue_req;
-  logic       [NumPorts-1:0] issue_gnt;
-  logic       [PortIdxW-1:0] issue_port;
-  logic                      issue_any;
-  logic       [NumPorts-1:0] out_pop;
-  beat_info_t                issue_info;
-  logic       [BufAddrW-1:0] issue_row;
+  // Each port holds credits for its output queue, counting beats still in its pipeline. Only a
+  // beat that moves to a new row takes the read port, so one read serves every beat of a row.
+  logic [ CreditW-1:0] credit_q  [NumPorts];
+  logic [NumPorts-1:0] beat_ok;
+  logic [NumPorts-1:0] read_req;
+  logic [NumPorts-1:0] read_gnt;
+  logic [PortIdxW-1:0] read_port;
+  logic                read_any;
+  logic [NumPorts-1:0] out_pop;
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_req
-    assign issue_req[p] = beat_valid[p] && (credit_q[p] != '0);
+    assign beat_ok[p] = beat_valid[p] && (credit_q[p] != '0);
+    assign read_req[p] = beat_ok[p] && beat_read[p];
+    assign beat_issue[p] = beat_ok[p] && (!beat_read[p] || read_gnt[p]);
   end
 
   if (NumPorts > 1) begin : g_port_arb
@@ -391,29 +390,16 @@ module ckb_rd
     ) u_port_arb (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .req_i      (issue_req),
-        .advance_i  (issue_any),
-        .gnt_o      (issue_gnt),
-        .gnt_idx_o  (issue_port),
-        .gnt_valid_o(issue_any)
+        .req_i      (read_req),
+        .advance_i  (read_any),
+        .gnt_o      (read_gnt),
+        .gnt_idx_o  (read_port),
+        .gnt_valid_o(read_any)
     );
   end else begin : g_one_port
-    assign issue_gnt  = issue_req;
-    assign issue_port = '0;
-    assign issue_any  = issue_req[0];
-  end
-
-  assign beat_issue = issue_gnt;
-
-  always_comb begin
-    issue_info.trk = beat_trk[issue_port];
-    issue_info.id = beat_id[issue_port];
-    issue_info.resp = beat_resp[issue_port];
-    issue_info.zero = beat_zero[issue_port];
-    issue_info.last = beat_last[issue_port];
-    issue_info.upper = beat_upper[issue_port];
-    issue_info.slot = beat_slot[issue_port];
-    issue_row = beat_row[issue_port];
+    assign read_gnt  = read_req;
+    assign read_port = '0;
+    assign read_any  = read_req[0];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -423,9 +409,9 @@ module ckb_rd
       end
     end else begin
       for (int unsigned p = 0; p < NumPorts; p++) begin
-        if (issue_gnt[p] && !out_pop[p]) begin
+        if (beat_issue[p] && !out_pop[p]) begin
           credit_q[p] <= credit_q[p] - 1'b1;
-        end else if (out_pop[p] && !issue_gnt[p]) begin
+        end else if (out_pop[p] && !beat_issue[p]) begin
           credit_q[p] <= credit_q[p] + 1'b1;
         end
       end
@@ -433,20 +419,24 @@ module ckb_rd
   end
 
   // ERROR INJECTION
-  logic inj_used_q;
-  logic inj_take;
-  logic inj_fire_q;
+  logic               inj_used_q;
+  logic               inj_take;
+  logic               inj_fire_q;
+  logic [RowBitW-1:0] inj_bit_q;
 
-  assign inj_take = inj_i.armed && (inj_i.point == INJ_ROB) && !inj_used_q && issue_any &&
-      !issue_info.zero;
+  assign inj_take = inj_i.armed && (inj_i.point == INJ_ROB) && !inj_used_q && read_any;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inj_used_q <= 1'b0;
       inj_fire_q <= 1'b0;
+      inj_bit_q  <= '0;
     end else begin
       inj_used_q <= inj_i.armed && (inj_used_q || inj_take);
       inj_fire_q <= inj_take;
+      if (inj_take) begin
+        inj_bit_q <= inj_i.bit_idx;
+      end
     end
   end
 
@@ -454,9 +444,12 @@ module ckb_rd
 
   // REORDER BUFFER
   logic [BufRowW-1:0] rob_wr_data;
+  // Row bits above the parity are spare
+  // verilator lint_off UNUSEDSIGNAL
   logic [BufRowW-1:0] rob_rd_data;
+  // verilator lint_on UNUSEDSIGNAL
 
-  assign rob_wr_data = {{(BufRowW - HalfW - HalfBytes) {1'b0}}, dat_par_q, dat_data_q};
+  assign rob_wr_data = {{(BufRowW - RowUsedW) {1'b0}}, dat_par_q, dat_data_q};
 
   ckb_ram_1r1w #(
       .Depth(BufRows),
@@ -467,88 +460,85 @@ module ckb_rd
       .wr_en_i  (dat_write),
       .wr_addr_i({dat_hdr_q.txn[TrkW-1:0], dat_hdr_q.beat}),
       .wr_data_i(rob_wr_data),
-      .rd_en_i  (issue_any && !issue_info.zero),
-      .rd_addr_i(issue_row),
+      .rd_en_i  (read_any),
+      .rd_addr_i(beat_row[read_port]),
       .rd_data_o(rob_rd_data)
   );
 
-  // READ PIPELINE
-  logic                       s1_valid_q;
-  logic       [ PortIdxW-1:0] s1_port_q;
-  beat_info_t                 s1_info_q;
-  logic                       s1_flip_q;
-  logic       [  RowBitW-1:0] s1_bit_q;
-  // Row bits above the parity are spare
-  // verilator lint_off UNUSEDSIGNAL
-  logic       [  BufRowW-1:0] s1_row;
-  // verilator lint_on UNUSEDSIGNAL
-  logic                       s2_valid_q;
-  logic       [ PortIdxW-1:0] s2_port_q;
-  beat_info_t                 s2_info_q;
-  logic       [    HalfW-1:0] s2_data_q;
-  logic       [HalfBytes-1:0] s2_par_q;
-  logic                       s2_bad;
-  out_beat_t                  s2_out;
-  ckb_fault_t                 rob_fault_q;
+  // READ PIPELINE AND OUTPUT QUEUES
+  logic [NumPorts-1:0] rob_bad;
+  logic [    TrkW-1:0] rob_bad_trk[NumPorts];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s1_valid_q  <= 1'b0;
-      s2_valid_q  <= 1'b0;
-      rob_fault_q <= '0;
-    end else begin
-      s1_valid_q <= issue_any;
-      s2_valid_q <= s1_valid_q;
-      rob_fault_q.valid <= s2_valid_q && s2_bad;
-      rob_fault_q.code <= FC_ROB_PAR;
-      rob_fault_q.index <= 8'(s2_info_q.trk);
-    end
-  end
-
-  // The injected flip acts on the row as read, so the check below sees it.
-  always_comb begin
-    s1_row = rob_rd_data;
-    if (s1_flip_q && (s1_bit_q < RowBitW'(BufRowW))) begin
-      s1_row[s1_bit_q] = ~rob_rd_data[s1_bit_q];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (issue_any) begin
-      s1_port_q <= issue_port;
-      s1_info_q <= issue_info;
-      s1_flip_q <= inj_take;
-      s1_bit_q  <= inj_i.bit_idx;
-    end
-    if (s1_valid_q) begin
-      s2_port_q <= s1_port_q;
-      s2_info_q <= s1_info_q;
-      s2_data_q <= s1_info_q.zero ? '0 : s1_row[HalfW-1:0];
-      s2_par_q  <= s1_info_q.zero ? '1 : s1_row[RowParLsb+:HalfBytes];
-    end
-  end
-
-  // Rows that arrived with bad parity or an error status are already SLVERR and logged at ingress.
-  assign s2_bad = !s2_info_q.zero && (s2_info_q.resp == AXI_RESP_OKAY) && (odd_par_flit(
-      s2_data_q
-  ) != s2_par_q);
-
-  assign fault_o[0] = rob_fault_q;
-
-  always_comb begin
-    s2_out.data = s2_data_q;
-    s2_out.par = s2_par_q;
-    s2_out.id = s2_info_q.id;
-    s2_out.resp = s2_bad ? AXI_RESP_SLVERR : s2_info_q.resp;
-    s2_out.last = s2_info_q.last;
-    s2_out.upper = s2_info_q.upper;
-    s2_out.slot = s2_info_q.slot;
-  end
-
-  // OUTPUT QUEUES
   for (genvar p = 0; p < NumPorts; p++) begin : g_out
-    out_beat_t out_beat;
-    logic      out_push_ready;
+    logic                       s1_valid_q;
+    logic                       s1_read_q;
+    logic                       s1_flip_q;
+    beat_info_t                 s1_info_q;
+    logic                       s2_valid_q;
+    logic                       s2_flip_q;
+    beat_info_t                 s2_info_q;
+    logic       [ RowUsedW-1:0] s2_row_q;  // also holds the row for the next beats
+    logic       [ RowUsedW-1:0] s2_row;
+    logic       [    HalfW-1:0] s2_data;
+    logic       [HalfBytes-1:0] s2_par;
+    logic                       s2_bad;
+    out_beat_t                  s2_out;
+    out_beat_t                  out_beat;
+    logic                       out_push_ready;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        s1_valid_q <= 1'b0;
+        s2_valid_q <= 1'b0;
+      end else begin
+        s1_valid_q <= beat_issue[p];
+        s2_valid_q <= s1_valid_q;
+      end
+    end
+
+    // Pipeline payload carries no reset
+    always_ff @(posedge clk_i) begin
+      if (beat_issue[p]) begin
+        s1_info_q <= beat_info[p];
+        s1_read_q <= read_gnt[p];
+        s1_flip_q <= inj_take && read_gnt[p];
+      end
+      if (s1_valid_q) begin
+        s2_info_q <= s1_info_q;
+        s2_flip_q <= s1_flip_q;
+      end
+      if (s1_valid_q && s1_read_q) begin
+        s2_row_q <= rob_rd_data[RowUsedW-1:0];
+      end
+    end
+
+    // The injected flip acts on this beat alone, so the held row stays as stored.
+    always_comb begin
+      s2_row = s2_row_q;
+      if (s2_flip_q && (inj_bit_q < RowBitW'(RowUsedW))) begin
+        s2_row[inj_bit_q] = ~s2_row_q[inj_bit_q];
+      end
+    end
+
+    assign s2_data = s2_info_q.zero ? '0 : s2_row[HalfW-1:0];
+    assign s2_par = s2_info_q.zero ? '1 : s2_row[RowParLsb+:HalfBytes];
+
+    // Rows that arrived with bad parity or an error status are already SLVERR and logged at ingress.
+    assign s2_bad = !s2_info_q.zero && (s2_info_q.resp == AXI_RESP_OKAY) && (odd_par_flit(
+        s2_data
+    ) != s2_par);
+    assign rob_bad[p] = s2_valid_q && s2_bad;
+    assign rob_bad_trk[p] = s2_info_q.trk;
+
+    always_comb begin
+      s2_out.data = s2_data;
+      s2_out.par = s2_par;
+      s2_out.id = s2_info_q.id;
+      s2_out.resp = s2_bad ? AXI_RESP_SLVERR : s2_info_q.resp;
+      s2_out.last = s2_info_q.last;
+      s2_out.upper = s2_info_q.upper;
+      s2_out.slot = s2_info_q.slot;
+    end
 
     // Occupancy output unused
     // verilator lint_off PINCONNECTEMPTY
@@ -559,7 +549,7 @@ module ckb_rd
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .flush_i     (1'b0),
-        .push_valid_i(s2_valid_q && (s2_port_q == PortIdxW'(p))),
+        .push_valid_i(s2_valid_q),
         .push_ready_o(out_push_ready),
         .push_data_i (s2_out),
         .pop_valid_o (r_valid_o[p]),
@@ -579,9 +569,37 @@ module ckb_rd
     assign slot_release[p] = out_pop[p] && out_beat.last;
     assign slot_release_idx[p] = out_beat.slot;
 
-    `CKB_ASSERT(a_out_room, (s2_valid_q && (s2_port_q == PortIdxW'(p))) |-> out_push_ready)
+    // The linter takes the disable clause of these assertions for a synchronous use of the reset
+    // verilator lint_off SYNCASYNCNET
+    `CKB_ASSERT(a_out_room, s2_valid_q |-> out_push_ready)
+    `CKB_ASSERT(a_row_held,
+                beat_issue[p] && !beat_info[p].zero && !read_gnt[p] |-> !s1_valid_q
+                || s1_info_q.trk == beat_info[p].trk)
+    // verilator lint_on SYNCASYNCNET
     `CKB_ASSERT_HANDSHAKE(a_r, r_valid_o[p], r_ready_i[p], out_beat)
   end
+
+  // REORDER BUFFER FAULTS
+  // Two ports can meet a bad row in one cycle only after an upset in both rows; the lower port is
+  // reported and the other beat still carries SLVERR.
+  ckb_fault_t rob_fault_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rob_fault_q <= '0;
+    end else begin
+      rob_fault_q <= '0;
+      for (int p = NumPorts - 1; p >= 0; p--) begin
+        if (rob_bad[p]) begin
+          rob_fault_q.valid <= 1'b1;
+          rob_fault_q.code  <= FC_ROB_PAR;
+          rob_fault_q.index <= 8'(rob_bad_trk[p]);
+        end
+      end
+    end
+  end
+
+  assign fault_o[0] = rob_fault_q;
 
   // FLUSH STATUS
   logic flush_done_q;

@@ -18,6 +18,7 @@ module ckb_rd_gen
 
     // BEATS
     output logic                     beat_valid_o,
+    output logic                     beat_read_o,   // needs a reorder buffer read
     input  logic                     beat_issue_i,
     output logic      [    TrkW-1:0] beat_trk_o,
     output logic      [BufAddrW-1:0] beat_row_o,
@@ -94,6 +95,8 @@ module ckb_rd_gen
   logic       [ RdSlotW-1:0] cur_slot_q;
   logic       [LineOffW-1:0] addr_q;
   logic       [         6:0] left_q;
+  logic                      row_held_q;  // a row of this piece was read
+  logic                      row_held_upper_q;
   logic                      final_beat;
   logic                      load;
   logic       [LineOffW-1:0] addr_aligned;
@@ -115,12 +118,17 @@ module ckb_rd_gen
     if (!rst_ni) begin
       cur_valid_q <= 1'b0;
       left_q <= '0;
+      row_held_q <= 1'b0;
+      row_held_upper_q <= 1'b0;
     end else if (load) begin
       cur_valid_q <= 1'b1;
       left_q <= stage_piece.nbeats;
+      row_held_q <= 1'b0;
     end else if (beat_issue_i) begin
       cur_valid_q <= !final_beat;
       left_q <= left_q - 1'b1;
+      row_held_q <= !cur_zero_q;
+      row_held_upper_q <= addr_q[LineOffW-1];
     end
   end
 
@@ -143,6 +151,7 @@ module ckb_rd_gen
 
   // BEAT OUT
   assign beat_valid_o = cur_valid_q;
+  assign beat_read_o = !cur_zero_q && !(row_held_q && (row_held_upper_q == addr_q[LineOffW-1]));
   assign beat_trk_o = cur_trk_q;
   assign beat_row_o = {cur_trk_q, addr_q[LineOffW-1]};
   assign beat_upper_o = addr_q[LineOffW-2];
