@@ -1,0 +1,331 @@
+Caulker-IOB design review
+=========================
+
+The parts of the bridge that decide correctness are the write path (burst slots, ordering chains,
+ownership, commit in domain order), the snoop rules with their retry bound, the fault and flush
+handling around them, and the credit and flow budgets. Each was worked through the architecture as
+concrete cases before design work started: operations meeting on one line or one resource, full
+queues, faults and resets in mid-operation, and the budgets recomputed. Every fault below was shown
+with a failing case and the architecture was changed. A second pass over the changed architecture
+found six more cases, and the two protocol models added their own.
+
+The test column names the test or run that exercises the case. A test's result is in the test
+summary, and a failing one is in the known-issues list. "Planned" marks a test that the
+verification plan names but that is not yet in the suite.
+
+Architecture review
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - R1. A burst of two lines: the first line is written and acknowledged while the second still
+       waits for its W beats or a free tracker. The slot count drops to zero after WLAST, B OKAY
+       leaves, and a flag written next can become visible ahead of the second line.
+     - high
+     - A burst slot counts a line as soon as it opens in the line buffer, and the front end marks
+       the burst's last line (or a drop token). B waits until every line is resolved and every
+       written line is acknowledged.
+     - ``test_x1_stress`` backpressure_on_every_channel, with the B visibility check on every B
+   * - R2. In a per-ID domain a 64-line buffer write is followed by a flag write. A W parity error
+       drops the buffer's later lines, and the flag, linked behind the last good line, commits over
+       stale data. A buffer read parity error or a grant with error status does the same.
+     - high
+     - A line of an ordered domain that ends unwritten fails its domain, decided in the commit
+       stage. Later lines of that domain end with a release and SLVERR.
+     - ``test_x1_errors`` w_parity_after_committed_lines, ``test_x1_fabric`` home_error_status
+   * - R3. A reset falls between the two data beats of a write-line and the home pairs the next
+       write-line with the leftover beat. A release that arrives after the link went down clears a
+       CPU's ownership. An old grant reaches a reused tracker, and credit counters overflow after a
+       link drop.
+     - high
+     - A four-phase link handshake, in-flight messages dropped and credits zeroed on both sides at
+       link-down, rule H8 at the home, stale release-class messages discarded (H4), and link
+       bring-up repeated after the fabric's link returns.
+     - ``test_x1_reset`` reset_in_mid_traffic, ``test_x1_fabric`` fabric_link_drop, message model
+       (one link-down and bring-up)
+   * - R4. A flush ends a tracker whose get-ownership is still outstanding. The late grant is
+       dropped, the home keeps the bridge as owner, and every later access to the line waits on a
+       PENDING that never resolves. A SNP flit dropped for header parity stays unanswered after a
+       clean flush.
+     - high
+     - A force-ended get-ownership parks its tracker with the line address and a late grant is
+       answered with a release. Releases waiting for credits are never force-ended. A dropped
+       inbound or faulty outbound header counts as a forced end, and resume is then refused.
+     - planned: fab_flush_parked, fab_inbound_hdr_parity
+   * - R5. A flipped byte-mask bit in the write buffer passes the data parity check, gets fresh
+       header parity at REQ egress, and merges a wrong byte at the home with B OKAY. The line address
+       has the same gap.
+     - high
+     - Strobe parity is taken at the W pins, each byte lane keeps one parity bit over its data byte
+       and mask bit, and DAT out parity is derived from it. Address parity is carried from the AW
+       and AR pins to REQ and adjusted by translation.
+     - not yet covered
+   * - R6. A window change on a port with eight accepted 4 KiB bursts waits for 2,048 W beats, over
+       the 2,000-cycle limit. A flush that waits for every accepted burst to be answered depends on
+       the masters' pace.
+     - high
+     - A port takes a new AW only while fewer than 64 of its lines wait for W data. The flush ends
+       on the fabric side, and the AXI side finishes afterwards at the masters' pace. The worst case
+       under heavy snooping is stated in the interface specification.
+     - ``test_x1_stress`` flow_limits_stop_aw_and_ar. The 2,000-cycle figure with 48 writes in
+       flight is not yet covered
+   * - R7. With 16 credits DAT out holds 0.9 flits per cycle only for a credit loop of 18 cycles or
+       less. A home that frees data at merge time has a loop near 60 cycles and reaches about a
+       quarter of the write target. A 128-bit port cannot pass 50% on one ID.
+     - high
+     - Pools count up to 64 credits, the home model grants 64 on DAT out and 32 per REQ class, and
+       the throughput test runs with a 60-cycle loop. The four-port figure is taken over two or more
+       ports and the single-port ceiling is stated.
+     - ``test_x1_perf`` full_line_write_throughput
+   * - R8. Trackers are freed at commit and nothing limits committed but unacknowledged lines. With
+       slow write-acks one domain passes 128 lines in flight and the watchdog's 8-bit sequence
+       comparisons alias.
+     - medium
+     - At most 127 write-lines wait for their write-ack, and commit stalls at that count.
+     - not yet covered
+   * - R9. On the four-port variant one master that holds BREADY low and keeps sending AW takes all
+       96 write burst slots and stops the other ports. RREADY low does the same to read slots and
+       reorder-buffer rows.
+     - medium
+     - Per-port caps on write and read burst slots in the QoS registers. A read line counts against
+       its port until its last R beat leaves, and the reset caps add up to no more than each pool.
+     - not yet covered (four-port variant not yet built)
+   * - R10. An AR with a flipped bit in its ID byte is answered SLVERR on the wrong ID, so another
+       burst takes the beats and the real ID never gets an answer. A flipped LEN gives a wrong
+       RLAST.
+     - medium
+     - A parity error in a byte that holds ID, LEN, SIZE or BURST is fatal and that burst gets no
+       response. Errors in the other header bytes give SLVERR.
+     - ``test_x1_errors`` ar_control_parity_is_fatal, aw_control_parity_is_fatal
+   * - R11. One ID writes 32-byte pieces to consecutive addresses, or unaligned bursts that share a
+       line at each boundary. The second tracker of each line waits for the first to commit and then
+       a full round trip, and the chain behind it waits too, so the rate falls to 3% to 12% of the
+       target.
+     - medium
+     - A new line that matches the tail tracker of its own ordered domain, not yet selected for
+       commit, is merged into it by a read-modify-write of the write buffer. The write-ack
+       completes every burst that merged into the line.
+     - ``test_x1_write`` partial_narrow_unaligned_writes (function only, the rate is not
+       measured)
+   * - R12. A snoop hits an owned head tracker and its answer waits until the write-line has left,
+       behind other commits and a credit return. The in-order snoop pipeline stalls every later
+       snoop meanwhile.
+     - medium
+     - PENDING is sent at once and the tracker commits with top priority. The final attempt of the
+       retry bound reserves no credits, because a head tracker is never given up.
+     - ``test_x1_fabric`` snoop_response_time_and_retry_bound, cycle model run
+   * - R13. The home applies write-lines A and B in that order but acknowledges B first, because
+       A's merge is slower. The watchdog raises a fatal ordering fault under normal traffic.
+     - medium
+     - Home rule H9 returns write-acks in the order the write-lines were applied. H7 and H9 assume
+       a single ordering point, which the interface specification states as a condition of use.
+     - home model unit test test_write_line_applies_masked_bytes_and_acks_in_order
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - S1. A burst dropped at the front end for an AW address parity error or a window miss never
+       reaches the ordering tracker, so a flag written behind it in the same domain still commits.
+     - high
+     - The front end hands on a WL_DROP entry for the dropped burst, and that entry fails the
+       ordered domain like any line that ends unwritten.
+     - ``test_x1_config`` window_miss. AW address parity with a flag behind it is not yet covered
+   * - S2. A failed domain opened again at the failed burst's B handshake, while writes issued
+       before the master saw the error were still arriving, so one of them could commit after the
+       lost data.
+     - high
+     - A failed domain stays failed until software clears its bit in DOM_FAILED.
+     - ``test_x1_config`` window_miss, ``test_x1_errors`` w_parity_after_committed_lines
+   * - S3. After a grant or snoop header was dropped for corruption, the flush reached the safe
+       state while the home still recorded the bridge as owner, so the line stayed blocked.
+     - high
+     - After a flush that saw such a forced end, the bridge drops its link request and brings the
+       link up again, so H8 clears its ownership and outstanding snoops at the home.
+     - planned: fab_inbound_hdr_parity
+   * - S4. The B of an older burst merged into a newer one waited for the whole newer burst. A
+       master that holds the newer burst's W until it sees the older B deadlocks.
+     - high
+     - The older slot completes as soon as the merged line is resolved, with that line's status.
+     - not yet covered
+   * - S5. A window change could take more than 2,000 cycles when a port's accepted bursts carry
+       one-byte beats, or when reads are in flight, because the 64-line limit does not bound beats.
+     - medium
+     - A port accepts AW only while its owed W beats stay at or below 512, and AR only while its
+       owed R beats stay at or below 512.
+     - ``test_x1_stress`` flow_limits_stop_aw_and_ar
+   * - S6. A flush after the fabric link was lost waited for credits that can never return.
+     - high
+     - Every tracker ends at once on link loss, sending nothing, and H8 at the home clears what it
+       owned.
+     - ``test_x1_fabric`` fabric_link_drop, message model run
+
+Protocol models
+---------------
+
+Two Murphi models check the ownership, data, ordering and progress rules of the write engine
+against the home rules H1 to H9 of the interface specification. The home in both is a full-map
+write-invalidate directory of the kind described in the "CC-NUMA multiprocessor" reference
+(section "Coherent Shared Memory"), reduced to one CPU cache and the bridge. ``make model`` builds
+and runs both under rumur. A run passes only if the verifier reports no error within five minutes,
+so a time-out, a crash or an exhausted memory fails.
+
+The message model has the bridge, the home and one CPU cache on two lines, with two trackers of one
+ordered domain. It carries get-ownership, grant, write-line with a data version per line,
+write-ack, release, snoop-invalidate, snoop-response (RETURNED or PENDING), and the CPU's own
+get-ownership, read, write and eviction. REQ keeps order within each class, snoops may overtake
+grants, and release-class messages and snoop-responses are always taken. Any message that arrives
+in a state that does not expect it stops the run. One link-down and bring-up event is included.
+
+The cycle model has the tracker table, the snoop pipeline (register, compare, reduce, decide,
+respond) and the commit pipeline (select, two buffer reads, send) at two trackers and two lines,
+with four writes of one domain. Each step is one clock cycle in which every event of the cycle is
+merged into the next state, and the snoop decision sees the state after that cycle's grant. The
+home and the CPU act between cycles, so every fabric latency from zero cycles up is covered.
+
+Both models check:
+
+- at most one owner per line, and the bridge holding a line only while the home records it as the
+  bridge's,
+- data (the current copy is the newest version, no write lost),
+- write-lines visible at the home in domain order,
+- at most ``RETRY_MAX + 1`` grants per write,
+- that the all-idle state, with every write visible, can always be reached (rumur's liveness
+  property), with the deadlock check on.
+
+The cycle model also checks that a snoop is answered within 6 cycles of entering the engine, and
+that the home, once it waits after a PENDING answer, always has a release-class message for that
+line coming. Every model carries cover statements for the states it must reach (a RETURNED answer,
+a release after a grant with snoop-seen, a spent retry budget, a same-line wait, two lines in the
+commit pipeline), and an unreached cover fails the run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - Size
+     - States
+     - Rules fired
+     - Time
+     - Result
+   * - message
+     - 2 lines, 2 trackers, ``RETRY_MAX`` 2, 2 merges, 2 CPU writes per line, 1 link drop
+     - 1,278,837
+     - 6,261,696
+     - 20 s
+     - no error, every cover reached
+   * - cycle
+     - 2 lines, 2 trackers, 4 writes, ``RETRY_MAX`` 2, 2 acquire and 2 release credits
+     - 702,719
+     - 2,951,008
+     - 78 s
+     - no error, every cover reached
+
+The runs took place on an 8-thread host. The models leave out the following, to stay inside the time
+limit or because another check covers it:
+
+- the read engine and read-once, error status on grants and write-acks, parity faults, flush and
+  parked trackers (both models),
+- the CPU's request and response channels, whose transfers are taken in the same step as the home
+  action that serves them (both models),
+- write-acks and the burst table, the DAT out pool (taken with the release-class credit), SRSP
+  credits (always free), the write buffer port that merges and commit reads share, link-down and
+  CPU data versions (cycle model),
+- the fabric port's own registers, so the snoop figure of the cycle model counts the engine's stages
+  only. The 6-cycle limit at the pins is checked by ``test_x1_fabric``
+  snoop_response_time_and_retry_bound.
+
+Removing snoop-seen from the message model leaves every property true. The bridge still answers
+PENDING, and the tracker commits or releases once it reaches the head, so snoop-seen bounds how long
+the home holds a CPU request rather than preventing a fault. Its test has to measure that time.
+
+Model findings
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - M1. An older write of line A is committed and its write-line is still in flight when a newer
+       tracker of A sends get-ownership. A CPU snoop on A sets snoop-seen on the newer tracker, and a
+       second snoop arrives while its grant is in flight. The snoop table does not say what a
+       snoop on a tracker with snoop-seen already set does.
+     - low
+     - Decision: the bridge answers PENDING and snoop-seen stays set. A snoop caused by the older
+       write can cost the newer tracker one retry, which still counts within the bound.
+     - message model run. Top level not yet covered
+   * - M2. The owned head tracker is being merged into when a snoop arrives, so the snoop table
+       gives RETURNED. The head gives the line up, and with further merges and snoops it needs more
+       than ``RETRY_MAX + 1`` grants. The message model reaches this in 17 steps at ``RETRY_MAX``
+       1.
+     - high
+     - An owned head answers PENDING even while being merged into, and commits at top priority once
+       the merge finishes. A tracker that has answered PENDING takes no further merge. RETURNED for
+       a line being merged into applies to trackers that are not head.
+     - message and cycle model runs. Top level not yet covered
+   * - M3. A tracker that is not head gets its grant after snoop-seen, sends a release and at once
+       a new get-ownership for the same line. The get-ownership travels in the acquire class and can
+       reach the home first.
+     - medium
+     - None in the bridge. It relies on H5 (a get-ownership from the recorded owner waits for that
+       owner's release-class message). With H5 removed the message model breaks ownership, so the
+       interface specification must state that the bridge depends on it.
+     - message model run, home model unit test
+       test_get_ownership_from_owner_waits_for_its_release
+   * - P1. A new write of line A arrives in the cycle that A's tail tracker is selected for commit.
+       The tracker was not selected at the start of the cycle, so the merge starts, writes the rows
+       back after the first buffer read, and the write-line leaves without the new bytes while its
+       burst gets B OKAY.
+     - high
+     - Decision: selection wins. A new line merges only into a tail tracker that is neither
+       selected in this cycle nor in the commit pipeline, otherwise it takes its own tracker and
+       waits for the write-line.
+     - cycle model run. Top level not yet covered
+   * - P2. Writes to line A merge into one tracker, a third write of A arrives while it commits and
+       waits behind it, and a snoop on A is compared in that cycle. Both trackers carry A, so the
+       reduce stage sees two hits.
+     - medium
+     - Decision: the compare counts only a tracker that requests or holds ownership (get-ownership
+       to send or outstanding, owned, release to send). There is at most one per line, and a
+       waiting or committing tracker counts as no tracker, which answers PENDING.
+     - cycle model run. Top level not yet covered
+   * - P3. A grant and a snoop decision for one tracker fall in the same cycle. Decided on the
+       registered state, the snoop sets snoop-seen on a tracker that the grant has just made owner,
+       and the home waits for a release that a tracker behind an older write sends only at the head.
+     - medium
+     - None needed. The architecture already decides the snoop on the state after that cycle's
+       grant, and the cycle model confirms that this closes the case.
+     - cycle model run. Top level not yet covered
+   * - P4. The decide stage acts on the tracker index found two cycles earlier without comparing
+       the line again. A tracker freed and reused in between would be given up or marked for a
+       snoop on another line.
+     - low
+     - None needed at the planned lengths. A tracker is freed at least three cycles after it is
+       selected, so the index cannot change before decide. The RTL should assert this or clear a
+       freed tracker's bit in the snoop registers.
+     - cycle model run (checked on every decide)
+   * - P5. The cycle model had to fix three rules the architecture leaves open. A write-line in the
+       send stage and a release or get-ownership want the REQ slot in the same cycle. A release can
+       take the release-class credit between commit select and send. A stream of same-line merges
+       can hold off an urgent commit.
+     - low
+     - Decision: the send stage always wins the REQ slot, the release credit is taken at commit
+       select, and a tracker that has answered PENDING takes no merge.
+     - cycle model run
