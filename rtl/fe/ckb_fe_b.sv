@@ -42,7 +42,8 @@ module ckb_fe_b
   logic slice_ready;
   hdr_t hdr, hdr_flip, pin_hdr;
   logic inj_hit, inj_fired_q;
-  logic hdr_bad;
+  logic id_bad, ctl_bad, hdr_bad;
+  logic held_q;  // the header on the pins was already checked
   ckb_fault_t fault_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -92,21 +93,19 @@ module ckb_fe_b
   assign bpar_o = pin_hdr.par;
 
   // EGRESS CHECK
-  assign hdr_bad = par_bad(
-      8'(pin_hdr.id), pin_hdr.par[0]
-  ) || par_bad(
-      8'(pin_hdr.resp), pin_hdr.par[1]
-  );
+  // A header is checked once, in its first cycle on the pins, so a stalled master cannot delay
+  // the report.
+  assign id_bad = par_bad(8'(pin_hdr.id), pin_hdr.par[0]);
+  assign ctl_bad = par_bad(8'(pin_hdr.resp), pin_hdr.par[1]);
+  assign hdr_bad = id_bad || ctl_bad;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fault_q <= '0;
+      held_q  <= 1'b0;
     end else begin
-      fault_q <= '{
-          valid: bvalid_o && bready_i && hdr_bad,
-          code: FC_B_EGR_PAR,
-          index: 8'(PortIdx)
-      };
+      held_q  <= bvalid_o && !bready_i;
+      fault_q <= '{valid: bvalid_o && !held_q && hdr_bad, code: FC_B_EGR_PAR, index: 8'(PortIdx)};
     end
   end
 

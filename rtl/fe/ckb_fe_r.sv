@@ -59,7 +59,8 @@ module ckb_fe_r
   hdr_t hdr, hdr_flip;
   beat_t in_beat, pin_beat;
   logic inj_hit, inj_fired_q;
-  logic hdr_bad;
+  logic id_bad, ctl_bad, hdr_bad;
+  logic held_q;  // the header on the pins was already checked
   ckb_fault_t fault_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -127,21 +128,19 @@ module ckb_fe_r
   assign rdata_par_o = pin_beat.par;
 
   // EGRESS CHECK
-  assign hdr_bad = par_bad(
-      8'(pin_beat.hdr.id), pin_beat.hdr.par[0]
-  ) || par_bad(
-      {5'b0, pin_beat.hdr.last, pin_beat.hdr.resp}, pin_beat.hdr.par[1]
-  );
+  // A header is checked once, in its first cycle on the pins, so a stalled master cannot delay
+  // the report.
+  assign id_bad = par_bad(8'(pin_beat.hdr.id), pin_beat.hdr.par[0]);
+  assign ctl_bad = par_bad({5'b0, pin_beat.hdr.last, pin_beat.hdr.resp}, pin_beat.hdr.par[1]);
+  assign hdr_bad = id_bad || ctl_bad;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fault_q <= '0;
+      held_q  <= 1'b0;
     end else begin
-      fault_q <= '{
-          valid: rvalid_o && rready_i && hdr_bad,
-          code: FC_R_HDR_PAR,
-          index: 8'(PortIdx)
-      };
+      held_q  <= rvalid_o && !rready_i;
+      fault_q <= '{valid: rvalid_o && !held_q && hdr_bad, code: FC_R_HDR_PAR, index: 8'(PortIdx)};
     end
   end
 
