@@ -271,3 +271,148 @@ async def fabric_link_drop(dut):
     if env.home.stale:
         env.error(f"{env.home.stale} stale release-class messages reached the home")
     await env.finish(check_status=False)
+
+
+async def forced_end_after_header_flip(dut, seed, channel, code, bit):
+    """A flipped inbound header is dropped: fatal fault, flush, link cycled so the home applies H8."""
+    env = X1Env(dut, seed=seed, backpressure=0, gaps=0)
+    await env.start()
+    cpu = env.add_cpu(7)
+    line = 0x46_0000
+    if channel == "rsp":
+        flip = env.fabric.inject_flip("rsp", bit, match=lambda msg: msg.op == OP_GRANT and msg.line == line)
+    elif channel == "snp":
+        flip = env.fabric.inject_flip("snp", bit, match=lambda msg: msg.line == line)
+    else:
+        flip = env.fabric.inject_flip("dati", bit, match=lambda msg: msg.line == line, beat=0)
+
+    # Traffic that needs the flipped message, plus lines that complete normally
+    handles = []
+    if channel == "dati":
+        read = env.read(arid=2, addr=line, length=2, check_data=False)
+        read.allowed_resp = {bm.OKAY, bm.SLVERR}
+    else:
+        handles.append(env.write(awid=1, addr=line, length=2))
+        if channel == "snp":
+            def steal(cycle, seen_channel, what):
+                if seen_channel == "req" and what.op == OP_GET_OWN and what.line == line:
+                    cpu.write(line + 8, b"\x77" * 8)
+            env.fabric.link.on_flit.append(steal)
+    for number in range(8):
+        handles.append(env.write(awid=2 + number, addr=0x46_1000 + 0x40 * number, length=2))
+    for handle in handles:
+        handle.expect.resp = {bm.OKAY, bm.SLVERR}
+        handle.expect.lines = []
+
+    await env.fabric.wait_for(lambda: flip["done"] is not None, 5000, f"the flipped {channel} flit")
+    env.log.info("flipped bit %d of a %s flit in cycle %d", bit, channel, flip["done"])
+    env.expect_fault(code, flip["done"])
+    env.allowed_faults.update({19, 20, 21, 23})
+    env.fatal_expected = True
+    env.checkers.allow_stale = True
+    env.checkers.strict_seq = False
+    downs = env.fabric.link.counts["link_down"]
+    await env.wait_state(bm.STATE_SAFE, timeout_cycles=6000)
+    await env.fabric.wait_for(lambda: env.fabric.link.counts["link_down"] > downs, 6000,
+                              "the bridge cycling its link request")
+    await env.fabric.link_up(timeout_cycles=2000)
+    await env.wait_all(timeout_cycles=6000)
+    await env.fabric.wait_for(cpu.idle, 2000, "the CPU request behind the lost message")
+
+    owned = env.home.owned_lines(0)
+    if owned:
+        env.error(f"bridge owns {len(owned)} lines after its link came back")
+    if env.home.pending(0)["snoops"]:
+        env.error("home still waits for a snoop-response from the bridge")
+    state = await env.reg_read(bm.REG_STATE)
+    if not (state >> 3) & 1:
+        env.error(f"STATE {state:#x} does not show a forced end")
+
+    # Resume is refused after a forced end, so only a reset brings the bridge back
+    await env.reg_write(bm.REG_CMD, bm.CMD_RESUME)
+    await ClockCycles(dut.clk, 20)
+    state = await env.reg_read(bm.REG_STATE)
+    if state & 3 != bm.STATE_SAFE:
+        env.error(f"resume after a forced end left STATE {state:#x}")
+    await env.reset()
+    env.status_base = len(env.expected_faults)
+    env.fatal_expected = False
+    env.write(awid=3, addr=0x46_2000, length=2)
+    env.read(arid=3, addr=0x46_2000, length=2)
+    await env.wait_all()
+    await env.finish(check_status=False)
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def rsp_header_parity_forces_an_end(dut):
+    await forced_end_after_header_flip(dut, 77, "rsp", 10, 8)
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def snp_header_parity_forces_an_end(dut):
+    await forced_end_after_header_flip(dut, 78, "snp", 9, 17)
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def dati_header_parity_forces_an_end(dut):
+    await forced_end_after_header_flip(dut, 79, "dati", 11, 288)
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def flush_parks_outstanding_get_ownership(dut):
+    """Grants held back past the flush limit: trackers park, late grants are released."""
+    env = X1Env(dut, seed=80, backpressure=0, gaps=0)
+    await env.start()
+    flits = FlitLog(env)
+    held = [0x47_0000 + 0x1000 * number for number in range(8)]
+    for line in held:
+        env.home.delay_next(OP_GRANT, line, 3000)
+    parked = [env.write(awid=number, addr=line, length=2) for number, line in enumerate(held)]
+    for handle in parked:
+        handle.expect.resp = {bm.SLVERR}
+        handle.expect.lines = []
+    done = [env.write(awid=20 + number, addr=0x47_8000 + 0x40 * number, length=2) for number in range(8)]
+    for handle in done:
+        await handle.wait()
+    await ClockCycles(dut.clk, 100)
+
+    start = env.fabric.now()
+    await env.reg_write(bm.REG_CMD, bm.CMD_FLUSH)
+    await env.wait_state(bm.STATE_SAFE, timeout_cycles=4000)
+    took = env.fabric.now() - start
+    env.log.info("flush completed in %d cycles", took)
+    if took > 4000:
+        env.error(f"flush took {took} cycles, the limit is 4,000")
+    for handle in parked:
+        await handle.wait()
+
+    # Late grants come back as releases, unless the bridge cycled its link and H8 dropped them
+    await env.fabric.wait_for(lambda: not env.home.deferred and env.home.idle(0), 6000, "the held grants")
+    if env.home.owned_lines(0):
+        env.error(f"bridge owns {len(env.home.owned_lines(0))} lines after the late grants")
+    if env.home.stale:
+        env.error(f"{env.home.stale} stale release-class messages at the home")
+    cycled = env.fabric.link.counts["link_down"] > 0
+    released = [msg.line for _, msg in flits.messages("req", OP_RELEASE) if msg.line in held]
+    env.log.info("link cycled %s, held lines released %d", cycled, len(released))
+    if not cycled and sorted(released) != held:
+        env.error(f"late grants of {len(held)} parked lines released {len(released)} times")
+
+    # STATE[3] tells whether resume is refused, and a link cycle follows only a forced end
+    state = await env.reg_read(bm.REG_STATE)
+    forced = bool((state >> 3) & 1)
+    if cycled and not forced:
+        env.error(f"bridge cycled its link after the flush but STATE {state:#x} shows no forced end")
+    await env.clear_fault_status()
+    await env.reg_write(bm.REG_CMD, bm.CMD_RESUME)
+    await ClockCycles(dut.clk, 20)
+    after = await env.reg_read(bm.REG_STATE)
+    if forced and after & 3 != bm.STATE_SAFE:
+        env.error(f"resume accepted after a forced end, STATE {after:#x}")
+    if not forced and after & 3 != bm.STATE_RUN:
+        env.error(f"resume refused with no fatal fault and no forced end, STATE {after:#x}")
+    if after & 3 == bm.STATE_RUN:
+        env.model.resume()
+        again = env.write(awid=30, addr=held[0], length=2)
+        await again.wait()
+    await env.finish()
