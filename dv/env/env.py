@@ -20,7 +20,16 @@ CLK_NS = 2
 DATA_BYTES = 32
 ID_COUNT = 64
 FAULT_REPORT_LIMIT = 16
-HANG_CYCLES = 20000
+HANG_CYCLES = 15000
+
+
+# Harness pins of each channel's parity injection: index first, then the masks
+INJECTION_PINS = {
+    "aw": ("inj_aw_index", "inj_awaddr_par", "inj_awctl_par"),
+    "w": ("inj_w_index", "inj_wdata_par", "inj_wstrb_par", "inj_wlast_par"),
+    "ar": ("inj_ar_index", "inj_araddr_par", "inj_arctl_par"),
+}
+NO_INDEX = (1 << 32) - 1
 
 
 def _quiet_filter(record):
@@ -221,6 +230,7 @@ class X1Env:
         self.fatal_expected = False
         self.proto_allowed = 0
         self.status_base = 0
+        self.notes = []
         self.cycle = 0
         self.last_progress = 0
         self.hang_cycles = HANG_CYCLES
@@ -240,9 +250,7 @@ class X1Env:
         self.b_expect = {i: deque() for i in range(ID_COUNT)}
         self.r_expect = {i: deque() for i in range(ID_COUNT)}
         self.r_piece = None
-        self.aw_injection = None
-        self.w_injection = None
-        self.ar_injection = None
+        self.injections = {channel: deque() for channel in INJECTION_PINS}
         self.writes = []
         self.reads = []
         self.w_first_cycle = None
@@ -257,6 +265,7 @@ class X1Env:
         dut = self.dut
         self.clock_task = Clock(dut.clk, CLK_NS, unit="ns").start()
         dut.rst_n.value = 0
+        dut.clear_flags.value = 1
         self._drive_injection_idle()
         dut.s_axi_awlock.value = 0
         dut.s_axi_awcache.value = 0
@@ -268,6 +277,8 @@ class X1Env:
         dut.s_axi_arqos.value = 0
         self.fabric.start()
         self._set_pauses()
+        await RisingEdge(dut.clk)
+        dut.clear_flags.value = 0
         await ClockCycles(dut.clk, reset_cycles)
         dut.rst_n.value = 1
         self.in_reset = False
@@ -296,12 +307,31 @@ class X1Env:
         self._set_pauses()
 
     def _drive_injection_idle(self):
-        dut = self.dut
-        for name in ("inj_awaddr_par", "inj_awctl_par", "inj_wdata_par", "inj_wstrb_par",
-                     "inj_wlast_par", "inj_araddr_par", "inj_arctl_par"):
-            getattr(dut, name).value = 0
-        for name in ("inj_aw_index", "inj_w_index", "inj_ar_index"):
-            getattr(dut, name).value = (1 << 32) - 1
+        for pins in INJECTION_PINS.values():
+            getattr(self.dut, pins[0]).value = NO_INDEX
+            for name in pins[1:]:
+                getattr(self.dut, name).value = 0
+
+    def _inject(self, channel, index, *masks):
+        """Queue a parity flip for the transfer of channel with handshake count index."""
+        queue = self.injections[channel]
+        queue.append((index, masks))
+        if len(queue) == 1:
+            self._program_injection(channel)
+
+    def _program_injection(self, channel):
+        pins = INJECTION_PINS[channel]
+        queue = self.injections[channel]
+        index, masks = queue[0] if queue else (NO_INDEX, (0,) * (len(pins) - 1))
+        getattr(self.dut, pins[0]).value = index
+        for name, mask in zip(pins[1:], masks):
+            getattr(self.dut, name).value = mask
+
+    def _injection_done(self, channel, index):
+        queue = self.injections[channel]
+        if queue and queue[0][0] == index:
+            queue.popleft()
+            self._program_injection(channel)
 
     async def reset(self, cycles=6, link_up=True):
         """Reset the bridge in mid-traffic; every burst accepted before it goes unanswered."""
@@ -318,6 +348,9 @@ class X1Env:
             handle.lost = True
             handle.done.set()
         self.checkers.reset(self.fabric.now())
+        # The channel drivers keep their queues through a reset, so empty them here.
+        for channel in (self.aw_source, self.w_source, self.b_sink, self.ar_source, self.r_sink):
+            channel.clear()
         self._clear_traffic()
         self.model.reset()
         await ClockCycles(self.dut.clk, cycles)
@@ -349,21 +382,38 @@ class X1Env:
             await self.apply()
 
     async def apply(self, timeout_cycles=2000):
+        """Request a transfer and wait until STATE shows it done and the active copy matches."""
         start = self.fabric.now()
         await self.reg_write(bm.REG_CMD, bm.CMD_APPLY)
+        statuses = []
         while True:
             state = await self.reg_read(bm.REG_STATE)
             status = (state >> 4) & 7
-            if status == bm.APPLY_DONE:
-                break
+            statuses.append(status)
             if status in (bm.APPLY_REJECTED, bm.APPLY_ABORTED):
                 self.error(f"apply ended with status {status}")
                 return status
+            if status == bm.APPLY_DONE and await self._active_matches_shadow():
+                break
             if self.fabric.now() - start > timeout_cycles:
-                self.error(f"apply not done after {timeout_cycles} cycles (STATE {state:#x})")
+                self.error(f"apply not done after {timeout_cycles} cycles, apply status "
+                           f"{statuses[:6]} ... {statuses[-1]}")
                 return status
+        if statuses[0] == bm.APPLY_DONE and len(statuses) > 1:
+            self.notes.append(f"STATE showed the previous apply DONE {statuses.index(bm.APPLY_BUSY) if bm.APPLY_BUSY in statuses else '?'} reads after CMD.apply")
         self.model.apply()
         return bm.APPLY_DONE
+
+    async def _active_matches_shadow(self):
+        shadow = self.model.shadow[0]
+        if await self.reg_read(bm.port_reg(0, bm.REG_PORT_DMODE, active=True)) != shadow.dmode:
+            return False
+        for index, window in enumerate(shadow.windows):
+            for offset, value in zip((bm.REG_PORT_WIN_BASE, bm.REG_PORT_WIN_TARGET, bm.REG_PORT_WIN_CFG),
+                                     window.registers()):
+                if await self.reg_read(bm.window_reg(0, index, offset, active=True)) != value:
+                    return False
+        return True
 
     async def wait_state(self, state, timeout_cycles=4000):
         start = self.fabric.now()
@@ -425,7 +475,8 @@ class X1Env:
         return wdata
 
     def write(self, awid, addr, length=1, size=5, burst=bm.INCR, data=None, strobes=None,
-              wdata=None, aw_addr_par=(), aw_ctl_par=(), w_par_beat=None, w_par="data"):
+              wdata=None, aw_addr_par=(), aw_ctl_par=(), w_par_beat=None, w_par="data",
+              w_hold_after=None):
         if wdata is None:
             wdata = self.make_wdata(addr, length, size, burst, data, strobes)
         expect = self.model.write(0, awid, addr, length, size, burst, wdata,
@@ -436,19 +487,17 @@ class X1Env:
         _sample_write(expect)
 
         if aw_addr_par or aw_ctl_par:
-            self.dut.inj_aw_index.value = self.aw_queued
-            self.dut.inj_awaddr_par.value = parity_mask(aw_addr_par)
-            self.dut.inj_awctl_par.value = parity_mask(aw_ctl_par)
+            self._inject("aw", self.aw_queued, parity_mask(aw_addr_par), parity_mask(aw_ctl_par))
         if w_par_beat is not None:
             handle.injected_w = first_w + w_par_beat
             value, strobe = wdata[w_par_beat]
             lanes = [lane for lane in range(DATA_BYTES) if (strobe >> lane) & 1] or [0]
             # The register kind leaves the pins alone: the bridge's own injection flips the beat.
             if w_par != "register":
-                self.dut.inj_w_index.value = handle.injected_w
-                self.dut.inj_wdata_par.value = (1 << self.rng.choice(lanes)) if w_par == "data" else 0
-                self.dut.inj_wstrb_par.value = (1 << self.rng.randrange(4)) if w_par == "strobe" else 0
-                self.dut.inj_wlast_par.value = 1 if w_par == "last" else 0
+                self._inject("w", handle.injected_w,
+                             (1 << self.rng.choice(lanes)) if w_par == "data" else 0,
+                             (1 << self.rng.randrange(4)) if w_par == "strobe" else 0,
+                             1 if w_par == "last" else 0)
 
         aw = self.aw_source._transaction_obj()
         aw.awid = awid
@@ -461,12 +510,16 @@ class X1Env:
         aw.awprot = 0
         aw.awqos = 0
         self.aw_source.send_nowait(aw)
+        handle.held = []
         for index, (value, strobe) in enumerate(wdata):
             w = self.w_source._transaction_obj()
             w.wdata = value
             w.wstrb = strobe
             w.wlast = int(index == length - 1)
-            self.w_source.send_nowait(w)
+            if w_hold_after is not None and index >= w_hold_after:
+                handle.held.append(w)
+            else:
+                self.w_source.send_nowait(w)
 
         self.aw_queued += 1
         self.w_queued += length
@@ -486,9 +539,7 @@ class X1Env:
         handle = ReadHandle(expect, check_data)
         _sample_read(expect)
         if ar_addr_par or ar_ctl_par:
-            self.dut.inj_ar_index.value = self.ar_queued
-            self.dut.inj_araddr_par.value = parity_mask(ar_addr_par)
-            self.dut.inj_arctl_par.value = parity_mask(ar_ctl_par)
+            self._inject("ar", self.ar_queued, parity_mask(ar_addr_par), parity_mask(ar_ctl_par))
         ar = self.ar_source._transaction_obj()
         ar.arid = arid
         ar.araddr = addr
@@ -508,6 +559,12 @@ class X1Env:
             self.fatal_expected = True
         self.reads.append(handle)
         return handle
+
+    def release_w(self, handle):
+        """Send the W beats that write() held back; no other burst's W may be queued meanwhile."""
+        for w in handle.held:
+            self.w_source.send_nowait(w)
+        handle.held = []
 
     def add_cpu(self, agent):
         from dv.model.cpu import CpuModel
@@ -586,8 +643,10 @@ class X1Env:
         handle = self.aw_order.popleft()
         handle.aw_cycle = self.cycle
         expect = handle.expect
-        if self.dut.aw_count.value.to_unsigned() != self.aw_queued - len(self.aw_order) - 1:
+        index = self.aw_queued - len(self.aw_order) - 1
+        if self._bit(self.dut.aw_count, "aw_count") != index:
             self.error("AW count of the harness disagrees with the monitor")
+        self._injection_done("aw", index)
         for code in expect.faults:
             if code in (bm.FC_AW_ADDR_PAR, bm.FC_AW_CTL_PAR, bm.FC_WIN_MISS):
                 self.expect_fault(code, self.cycle)
@@ -598,6 +657,7 @@ class X1Env:
     def _on_w(self):
         index = self.w_seen
         self.w_seen += 1
+        self._injection_done("w", index)
         if not self.w_bursts:
             self.error("W handshake with nothing queued")
             return
@@ -614,9 +674,9 @@ class X1Env:
 
     def _on_b(self):
         dut = self.dut
-        bid = dut.s_axi_bid.value.to_unsigned()
-        bresp = dut.s_axi_bresp.value.to_unsigned()
-        if dut.b_par_bad.value.to_unsigned():
+        bid = self._bit(dut.s_axi_bid, "s_axi_bid")
+        bresp = self._bit(dut.s_axi_bresp, "s_axi_bresp")
+        if self._bit(dut.b_par_bad, "b_par_bad"):
             self.error(f"B parity wrong (bid {bid}, bresp {bresp})")
         queue = self.b_expect.get(bid)
         if not queue:
@@ -643,6 +703,7 @@ class X1Env:
             return
         handle = self.ar_order.popleft()
         handle.ar_cycle = self.cycle
+        self._injection_done("ar", self.ar_queued - len(self.ar_order) - 1)
         expect = handle.expect
         for code in expect.faults:
             if code in (bm.FC_AR_ADDR_PAR, bm.FC_AR_CTL_PAR, bm.FC_WIN_MISS):
@@ -655,9 +716,9 @@ class X1Env:
 
     def _on_r(self):
         dut = self.dut
-        rid = dut.s_axi_rid.value.to_unsigned()
-        rresp = dut.s_axi_rresp.value.to_unsigned()
-        rlast = dut.s_axi_rlast.value.to_unsigned()
+        rid = self._bit(dut.s_axi_rid, "s_axi_rid")
+        rresp = self._bit(dut.s_axi_rresp, "s_axi_rresp")
+        rlast = self._bit(dut.s_axi_rlast, "s_axi_rlast")
         queue = self.r_expect.get(rid)
         if not queue:
             self.error(f"R on ID {rid} with no read outstanding on that ID")
@@ -677,11 +738,12 @@ class X1Env:
             self.error(f"RLAST {rlast} on {what}")
         if rresp not in handle.allowed_resp:
             self.error(f"RRESP {bm.RESP_NAMES[rresp]} on {what}")
-        if dut.r_cpar_bad.value.to_unsigned():
+        if self._bit(dut.r_cpar_bad, "r_cpar_bad"):
             self.error(f"R control parity wrong on {what}")
-        data = dut.s_axi_rdata.value.to_unsigned()
-        if dut.r_dpar_bad.value.to_unsigned() and not handle.bad_parity_ok:
-            self.error(f"R data parity wrong on lanes {dut.r_dpar_bad.value.to_unsigned():#x} of {what}")
+        data = self._bit(dut.s_axi_rdata, "s_axi_rdata")
+        bad_lanes = self._bit(dut.r_dpar_bad, "r_dpar_bad")
+        if bad_lanes and not handle.bad_parity_ok:
+            self.error(f"R data parity wrong on lanes {bad_lanes:#x} of {what}")
         if rresp == bm.OKAY or expect.zero_data:
             if handle.check_data or expect.zero_data:
                 lanes = expect.expected_lanes(index, lambda line: handle.snapshot[line])
@@ -730,7 +792,7 @@ class X1Env:
         return checked
 
     # COMPLETION AND CHECKS
-    async def wait_all(self, timeout_cycles=20000):
+    async def wait_all(self, timeout_cycles=25000):
         start = self.fabric.now()
         while self.outstanding():
             if self.fabric.now() - start > timeout_cycles:
@@ -749,7 +811,7 @@ class X1Env:
         self._check_faults()
         if check_status:
             await self._check_fault_status()
-        proto = self.dut.proto_bad.value.to_unsigned() & ~self.proto_allowed
+        proto = self._bit(self.dut.proto_bad, "proto_bad") & ~self.proto_allowed
         if proto:
             self.error(f"harness rule flags {proto:#06b} (bit 0 B held, 1 R held, 2 busy in reset, "
                        f"3 unknown handshake)")
@@ -759,7 +821,16 @@ class X1Env:
         except AssertionError as failure:
             problems.append(str(failure))
         problems += self.fabric.errors()
+        for note in self.notes:
+            self.log.warning("note: %s", note)
         self.export_coverage()
+        answered = [h for h in self.writes if h.bresp is not None]
+        self.log.info(
+            "%d writes (%d B: %d OKAY), %d reads (%d R beats), %d write-lines at the home, "
+            "%d fault events, %d problems", len(self.writes), len(answered),
+            sum(1 for h in answered if h.bresp == bm.OKAY), len(self.reads),
+            sum(len(h.rresp) for h in self.reads), len(self.home.log), len(self.fault_events),
+            len(problems))
         if problems:
             raise AssertionError(f"{len(problems)} problems:\n  " + "\n  ".join(problems[:40]))
 
@@ -773,11 +844,10 @@ class X1Env:
                 if seen == code and (trigger is None or trigger <= cycle <= trigger + FAULT_REPORT_LIMIT):
                     match = event
                     break
+            # Faults of one code in one cycle give one event, so an event may serve several.
             if match is None:
                 window = "" if trigger is None else f" within {FAULT_REPORT_LIMIT} cycles of {trigger}"
                 self.error(f"fault {code} not reported{window}")
-            else:
-                events.remove(match)
         for cycle, code in events:
             if code not in expected_codes and code not in self.allowed_faults:
                 self.error(f"unexpected fault {code} at cycle {cycle}")

@@ -84,7 +84,7 @@ def line_of(addr):
 @dataclass
 class Window:
     en: bool = False
-    size_log2: int = ADDR_BITS
+    size_log2: int = 0
     base: int = 0  # address bits 39:12
     target: int = 0
 
@@ -108,7 +108,7 @@ class Window:
 
 
 def reset_windows():
-    return [Window(en=True)] + [Window() for _ in range(NUM_WINDOWS - 1)]
+    return [Window(en=True, size_log2=ADDR_BITS)] + [Window() for _ in range(NUM_WINDOWS - 1)]
 
 
 @dataclass

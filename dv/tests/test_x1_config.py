@@ -43,6 +43,24 @@ async def register_reset_values(dut):
     await env.finish()
 
 
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def apply_status_follows_the_command(dut):
+    env = X1Env(dut, seed=35)
+    await env.start()
+    for mode in (bm.DMODE_PER_PORT, bm.DMODE_RELAXED):
+        await env.reg_write(bm.port_reg(0, bm.REG_PORT_DMODE), mode)
+        env.model.set_dmode(0, mode)
+        await env.reg_write(bm.REG_CMD, bm.CMD_APPLY)
+        state = await env.reg_read(bm.REG_STATE)
+        active = await env.reg_read(bm.port_reg(0, bm.REG_PORT_DMODE, active=True))
+        status = (state >> 4) & 7
+        if status != bm.APPLY_BUSY and not (status == bm.APPLY_DONE and active == mode):
+            env.error(f"first STATE read after CMD.apply shows apply status {status} with the "
+                      f"active DMODE still {active}")
+        await env.apply()
+    await env.finish()
+
+
 async def ordered_traffic(env, rng, base, count=48, ids=8):
     for _ in range(count):
         awid = rng.randrange(ids)

@@ -138,3 +138,19 @@ async def injection_register_flips_w(dut):
     await env.clear_failed_domains([9])
     env.write(awid=9, addr=0x20_0040, length=2)
     await env.finish()
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def w_parity_after_earlier_lines_are_visible(dut):
+    env = X1Env(dut, seed=48, backpressure=0, gaps=0)
+    await env.start()
+
+    # Beats of lines 0 to 2 go first; the bad beat follows once those lines are at the home
+    handle = env.write(awid=13, addr=0x48_0000, length=8, w_par_beat=6, w_hold_after=6)
+    await env.fabric.wait_for(lambda: len(env.home.log) == 3, 2000, "three write-lines at the home")
+    env.release_w(handle)
+    await handle.wait()
+    env.check_memory()
+    await env.clear_failed_domains([13])
+    env.write(awid=13, addr=0x48_1000, length=2)
+    await env.finish()
