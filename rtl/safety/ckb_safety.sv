@@ -81,7 +81,9 @@ module ckb_safety
   end
 
   assign inj_o       = inj_q;
-  assign inj_armed_o = inj_q.armed;
+  // The arm request shows at once, because the register file samples its read data a cycle
+  // before the access phase.
+  assign inj_armed_o = inj_q.armed || inj_arm_i;
 
   // PRESCALER
   // Only the tick divider of the global configuration is used here.
