@@ -31,9 +31,10 @@ cocotb_env = COCOTB_TOPLEVEL=$(1) COCOTB_TEST_MODULES=$(2) \
 cocotb_poppy_init = $(if $(filter 1,$(COCOTB_RANDOM_INIT)),--two-state=random:$(COCOTB_SEED) \
   --two-state-module $(1))
 
-# $(call cocotb_poppy,TOP,FILELIST,HARNESS,DUT)
+# FILELISTS may name several file lists.
+# $(call cocotb_poppy,TOP,FILELISTS,HARNESS,DUT)
 cocotb_poppy = $(SIM) sim --timescale $(COCOTB_TIMESCALE) -vpi $(COCOTB_ICARUS_VPI) \
-  -f $(2) $(3) --top $(1) --seed $(COCOTB_SEED) $(call cocotb_poppy_init,$(4))
+  $(addprefix -f ,$(2)) $(3) --top $(1) --seed $(COCOTB_SEED) $(call cocotb_poppy_init,$(4))
 
 # VERILATOR
 # One build per top and build folder; every test module runs on the same model.
@@ -41,18 +42,18 @@ cocotb_vl_init_build = $(if $(filter 1,$(COCOTB_RANDOM_INIT)),--x-assign unique 
 cocotb_vl_init_run = $(if $(filter 1,$(COCOTB_RANDOM_INIT)),+verilator+rand+reset+2 \
   +verilator+seed+$(COCOTB_SEED))
 
-# $(call cocotb_vl_build,TOP,FILELIST,HARNESS,MDIR)
+# $(call cocotb_vl_build,TOP,FILELISTS,HARNESS,MDIR)
 cocotb_vl_build = $(VERILATOR) -cc --exe -Mdir $(4) --top-module $(1) --prefix Vtop -o Vtop \
   --vpi --public-flat-rw --assert --timescale $(COCOTB_TIMESCALE) -Wno-fatal -Wno-lint -Wno-style \
-  $(cocotb_vl_init_build) -f $(2) $(3) $(COCOTB_SHARE)/lib/verilator/verilator.cpp \
+  $(cocotb_vl_init_build) $(addprefix -f ,$(2)) $(3) $(COCOTB_SHARE)/lib/verilator/verilator.cpp \
   -LDFLAGS "-Wl,-rpath,$(COCOTB_LIB_DIR) -L$(COCOTB_LIB_DIR) -lcocotbvpi_verilator" && \
   $(MAKE) -s -C $(4) -f Vtop.mk -j$(COCOTB_JOBS)
 
-# $(call cocotb_verilator,TOP,FILELIST,HARNESS,DUT,MDIR)
+# $(call cocotb_verilator,TOP,FILELISTS,HARNESS,DUT,MDIR)
 cocotb_verilator = $(5)/Vtop $(cocotb_vl_init_run)
 
 # ONE TEST MODULE
-# $(call cocotb_run,TOP,FILELIST,HARNESS,DUT,MODULE,OUTDIR,PYTHONPATH,MDIR)
+# $(call cocotb_run,TOP,FILELISTS,HARNESS,DUT,MODULE,OUTDIR,PYTHONPATH,MDIR)
 # Leaves OUTDIR/results.xml, OUTDIR/sim.log and OUTDIR/sim.rc. On Verilator the model must
 # already be built in MDIR by cocotb_vl_build.
 cocotb_run = mkdir -p $(6) && rm -f $(6)/results.xml $(6)/sim.rc && \
