@@ -1,7 +1,7 @@
 # Top-level tests of the one-port bridge. Needs tools/cocotb.mk.
 
 X1_MODULES := $(sort $(basename $(notdir $(wildcard dv/tests/test_x1_*.py))))
-X1_FILES ?= rtl/ckb_iob_x1.f
+X1_FILES ?= rtl/ckb_iob_x1.f rtl/macro_models.f
 X1_HARNESS := dv/tb/tb_x1.sv
 X1_OUT ?= build/test/x1_$(COCOTB_SIM)
 X1_RESULTS ?= build/test
