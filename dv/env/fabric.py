@@ -4,10 +4,13 @@ from collections import deque
 import cocotb
 from cocotb.triggers import RisingEdge
 from cocotb.utils import get_sim_time
+from cocotb_coverage.coverage import CoverPoint
 
 from dv.model.flit import (
     ACQUIRE_OPS,
     FLIT_BITS,
+    OP_GRANT,
+    OP_SNP_INV,
     FLIT_BYTES,
     HALF_BYTES,
     OP_NAMES,
@@ -25,6 +28,29 @@ from dv.model.flit import (
 from dv.model.home import BRIDGE, POOLS
 
 CRD_MAX = 64
+
+
+# COVER POINTS
+@CoverPoint("top.fabric.snoop_before_grant", xf=lambda overtakes: overtakes, bins=[True, False],
+            bins_labels=["ahead of a grant", "no grant in flight"])
+def _sample_snoop(overtakes):
+    pass
+
+
+@CoverPoint("top.fabric.credit_exhausted", xf=lambda pool: pool, bins=list(POOLS))
+def _sample_exhausted(pool):
+    pass
+
+
+@CoverPoint("top.fabric.read_data_first_beat", xf=lambda beat: beat, bins=[0, 1])
+def _sample_first_beat(beat):
+    pass
+
+
+@CoverPoint("top.fabric.link_down", xf=lambda reason: reason,
+            bins=["bridge dropped its request", "fabric reset", "bridge in reset"])
+def _sample_link_down(reason):
+    pass
 STALE_FLIT_GRACE = 2  # cycles after the link drops in which the bridge may still show a flit
 MIN_DOWN = 4  # cycles the acknowledge stays low before it may rise again
 
@@ -143,6 +169,8 @@ class FabricLink:
             self._error(now, f"{what} sent without a {pool} credit")
         else:
             self.held[pool] -= 1
+            if self.held[pool] == 0:
+                _sample_exhausted(pool)
 
     def _parity_ok(self, now, channel, value, parity, nbytes, what):
         bad = bad_parity_bytes(value, parity, nbytes)
@@ -265,6 +293,8 @@ class FabricLink:
         for channel in ("snp", "rsp"):
             if self.avail[channel] and self.home.peek(self.agent, channel, now) is not None:
                 msg = self.home.pop(self.agent, channel, now)
+                if msg.op == OP_SNP_INV:
+                    _sample_snoop(self._grant_in_flight(msg.line))
                 flit = encode_flit(msg)
                 vector = self._flip(now, channel, msg, None, flit | odd_parity(flit, FLIT_BYTES) << FLIT_BITS)
                 drive[channel] = (vector & ((1 << FLIT_BITS) - 1), vector >> FLIT_BITS)
@@ -279,6 +309,7 @@ class FabricLink:
             beats = [(msg, 0), (msg, 1)]
             if self.dati_shuffle and self.rng.random() < 0.5:
                 beats.reverse()
+            _sample_first_beat(beats[0][1])
             self.dati_beats.extend(beats)
         if self.avail["dati"] and self.dati_beats:
             index = 0
@@ -301,6 +332,11 @@ class FabricLink:
             self.counts["dati"] += 1
             self._trace(now, "dati", (msg, beat))
         return drive
+
+    def _grant_in_flight(self, line):
+        waiting = [msg for _, msg in self.home.ports[self.agent].outbox["rsp"]]
+        waiting += [entry[3] for entry in self.home.deferred if entry[1] == self.agent]
+        return any(msg.op == OP_GRANT and msg.line == line for msg in waiting)
 
     def _flip(self, now, channel, msg, beat, vector):
         for flip in self.flips:
@@ -338,6 +374,7 @@ class FabricLink:
         self.counts["link_down"] += 1
         self._trace(now, "link", False)
         self.down_reason = reason
+        _sample_link_down(reason)
 
     def _error(self, now, text):
         self.errors.append(f"cycle {now}: {text}")
@@ -402,9 +439,10 @@ class FabricAgent:
         raise AssertionError(f"{what} not reached after {timeout_cycles} cycles")
 
     async def wait_idle(self, timeout_cycles=20000):
-        """Waits until the home has nothing open with the bridge and every CPU is idle."""
+        """Waits until the home has nothing open with the bridge or a CPU and every CPU is idle."""
         await self.wait_for(
-            lambda: self.home.idle(self.link.agent) and all(cpu.idle() for cpu in self.cpus),
+            lambda: self.home.idle(self.link.agent)
+            and all(cpu.idle() and self.home.idle(cpu.agent) for cpu in self.cpus),
             timeout_cycles, "fabric idle")
 
     def link_reset(self):

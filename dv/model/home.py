@@ -79,7 +79,6 @@ class Port:
     def __init__(self):
         self.inbound = {"acq": deque(), "rel": deque(), "dat": deque(), "srsp": deque()}
         self.outbox = {channel: deque() for channel in OUT_CHANNELS}
-        self.headers = deque()  # write-lines waiting for their data
         self.beats = deque()  # data beats not yet paired
         self.credit_due = {pool: [] for pool in POOLS}
         self.free_tags = deque(range(NUM_TAGS))
@@ -95,7 +94,7 @@ class HomeModel:
     of that cycle. Latencies: a message from an agent reaches the home after to_latency cycles,
     grants, write-acks and read data reach the agent after from_latency cycles and snoops after
     snoop_latency, so an uncontended round trip is round_trip cycles and snoops can overtake
-    grants.
+    grants. jitter adds up to that many random cycles to each grant, read data and snoop.
     """
 
     def __init__(
@@ -108,6 +107,7 @@ class HomeModel:
         dato_credits=64,
         srsp_credits=16,
         crd_stall=0.0,
+        jitter=0,
         to_latency=None,
     ):
         if max(req_credits, dato_credits, srsp_credits) > 64:
@@ -120,6 +120,7 @@ class HomeModel:
         self.credit_loop = credit_loop
         self.grants = {"acq": req_credits, "rel": req_credits, "dato": dato_credits, "srsp": srsp_credits}
         self.crd_stall = crd_stall
+        self.jitter = jitter
         self.now = 0
 
         self.memory = {}
@@ -171,7 +172,7 @@ class HomeModel:
             for txn in line.queues.get(agent, ()):
                 open_txns.append((addr, txn.msg))
         port = self.ports[agent]
-        waiting = list(port.headers) + [msg for _, msg in port.inbound["rel"]]
+        waiting = [entry[1] for entry in port.inbound["rel"]]
         return {"txns": open_txns, "snoops": dict(port.snoops), "release": waiting}
 
     def idle(self, agent=BRIDGE):
@@ -272,7 +273,6 @@ class HomeModel:
             queue.clear()
         for queue in port.outbox.values():
             queue.clear()
-        port.headers.clear()
         port.beats.clear()
         for pool in POOLS:
             port.credit_due[pool].clear()
@@ -505,14 +505,14 @@ class HomeModel:
             grant = Msg(OP_GRANT, txn=txn.msg.txn, addr=addr, err=err)
             if agent != BRIDGE:
                 grant.data = self.read_line(addr)
-            self._respond(agent, "rsp", grant, self._take_delay(OP_GRANT, addr, agent))
+            self._respond(agent, "rsp", grant, self._take_delay(OP_GRANT, addr, agent) + self._jitter())
             self.stats["grants"] += 1
         else:
             err = self._take_failure(OP_RD_DATA, addr, agent)
             if op == OP_RD_SHARED and not err:
                 line.sharers.add(agent)
             data = Msg(OP_RD_DATA, txn=txn.msg.txn, addr=addr, err=err, data=self.read_line(addr))
-            self._respond(agent, "dati", data, self._take_delay(OP_RD_DATA, addr, agent))
+            self._respond(agent, "dati", data, self._take_delay(OP_RD_DATA, addr, agent) + self._jitter())
             self.stats["read_data"] += 1
         self._event(f"served {txn.msg} of agent {agent}")
         return True
@@ -524,14 +524,24 @@ class HomeModel:
         tag = port.free_tags.popleft()
         port.snoops[tag] = addr
         txn.snoops[target] = tag
-        port.outbox["snp"].append((self.now + self.snoop_latency, Msg(OP_SNP_INV, txn=tag, addr=addr)))
+        snoop = Msg(OP_SNP_INV, txn=tag, addr=addr)
+        delay = self._jitter()
+        if delay:
+            self.deferred.append((self.now + delay, target, "snp", snoop))
+        else:
+            port.outbox["snp"].append((self.now + self.snoop_latency, snoop))
         self.stats["snoops"] += 1
+
+    def _jitter(self):
+        # Write-acks never take jitter, so they stay in application order.
+        return self.rng.randint(0, self.jitter) if self.jitter else 0
 
     def _respond(self, agent, channel, msg, delay=0):
         if delay:
             self.deferred.append((self.now + delay, agent, channel, msg))
             return
-        self.ports[agent].outbox[channel].append((self.now + self.from_latency, msg))
+        latency = self.snoop_latency if channel == "snp" else self.from_latency
+        self.ports[agent].outbox[channel].append((self.now + latency, msg))
 
     # REPORTING
     def _error(self, agent, text):

@@ -319,3 +319,33 @@ def test_delayed_grant_lets_other_grants_pass():
     bridge.get_own(LINE_B, txn=2)
     run(home, [bridge], 0, 200)
     assert [(when, msg.txn) for when, msg in bridge.got(OP_GRANT)] == [(60, 2), (110, 1)]
+
+
+def test_jitter_reorders_grants_but_not_write_acks():
+    home = HomeModel(jitter=40, seed=5)
+    bridge = Bridge(home)
+    lines = [0x10000 + 64 * n for n in range(12)]
+    for txn, line in enumerate(lines):
+        bridge.get_own(line, txn=txn)
+    now = run(home, [bridge], 0, 200)
+    grants = [msg.txn for _, msg in bridge.got(OP_GRANT)]
+    assert sorted(grants) == list(range(12)) and grants != list(range(12))
+    bridge.now = now
+    for seq, line in enumerate(lines):
+        bridge.write_line(line, pattern(seq), slot=seq, seq=seq)
+    run(home, [bridge], now, 200)
+    assert [msg.seq for _, msg in bridge.got(OP_WR_ACK)] == list(range(12))
+
+
+def test_idle_waits_for_messages_in_flight():
+    home = HomeModel()
+    bridge = Bridge(home)
+    bridge.get_own(LINE_A)
+    now = run(home, [bridge], 0, 70)
+    assert home.idle() and home.owned_lines() == [LINE_A]
+    bridge.now = now
+    bridge.write_line(LINE_A, pattern(1))
+    home.tick(now)
+    assert not home.idle() and home.pending()["release"]
+    run(home, [bridge], now, 100)
+    assert home.idle() and home.owned_lines() == []

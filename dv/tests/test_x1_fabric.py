@@ -416,3 +416,54 @@ async def flush_parks_outstanding_get_ownership(dut):
         again = env.write(awid=30, addr=held[0], length=2)
         await again.wait()
     await env.finish()
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def random_coherent_soak(dut):
+    """DMA and four CPUs on shared lines with jittered grants, snoops and read data."""
+    env = X1Env(dut, seed=81, backpressure=0.3, gaps=0.2,
+                home_options=dict(jitter=40, crd_stall=0.2), fabric_options=dict(dati_shuffle=True))
+    await env.start()
+    rng = random.Random(81)
+    cpus = [env.add_cpu(agent) for agent in (1, 2, 3, 4)]
+    dma_lines = [0x48_0000 + 64 * line for line in range(16)]
+    shared = [0x49_0000 + 64 * line for line in range(8)]
+    quiet = [0x4A_0000 + 64 * line for line in range(16)]
+    last = {}
+
+    for _ in range(300):
+        draw = rng.random()
+        if draw < 0.35:
+            cpu = rng.choice(cpus)
+            line = rng.choice(shared)
+            data = env.random_bytes(8)
+            cpu.write(line + 32 + 8 * (cpu.agent - 1), data)
+            last[(line, cpu.agent)] = data
+        elif draw < 0.5:
+            rng.choice(cpus).read(rng.choice(dma_lines + shared))
+        elif draw < 0.6:
+            rng.choice(cpus).writeback(rng.choice(shared))
+        elif draw < 0.85:
+            awid = rng.randrange(8)
+            if rng.random() < 0.5:
+                env.write(awid=awid, addr=rng.choice(dma_lines), length=2)
+            else:
+                env.write(awid=awid, addr=rng.choice(shared), length=2, strobes=[0xFFFFFFFF, 0])
+        else:
+            env.read(arid=rng.randrange(8), addr=rng.choice(quiet), length=2)
+    await env.wait_all(timeout_cycles=60000)
+    await env.fabric.wait_for(lambda: all(cpu.idle() for cpu in cpus), 40000, "CPU programs")
+    for cpu in cpus:
+        for line in shared:
+            cpu.writeback(line)
+    await env.fabric.wait_for(lambda: all(cpu.idle() for cpu in cpus), 5000, "CPU write-backs")
+    await env.fabric.wait_idle()
+
+    for (line, agent), data in sorted(last.items()):
+        offset = 32 + 8 * (agent - 1)
+        seen = env.home.read_line(line)[offset:offset + 8]
+        if seen != data:
+            env.error(f"line {line:#x}: bytes of CPU {agent} lost at the home")
+    env.log.info("home stats %s, stale %d", env.home.stats, env.home.stale)
+    env.check_memory()
+    await env.finish()
