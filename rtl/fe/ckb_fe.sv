@@ -107,40 +107,31 @@ module ckb_fe
   localparam int unsigned BusLog2 = $clog2(StrbW);
   localparam int unsigned BurstCntW = 10;
 
-  logic aw_head_valid, aw_head_mute, aw_room, aw_accept;
-  logic [ AxiLenW-1:0] aw_head_len;
-  logic [LineCntW-1:0] aw_head_pieces_m1;
-  logic aw_valid, aw_ready;
-  ckb_fe_ax_t aw;
+  ckb_fe_win_t [NumWin-1:0] win_q;
 
+  logic aw_valid, aw_ready, aw_owed_zero, aw_mute_taken;
+  ckb_fe_ax_t aw;
+  logic wgen_busy;
   logic beat_valid, beat_ready, beat_taken, close_taken;
   ckb_fe_beat_t beat;
-  logic lines_idle, wline_busy;
+  logic retire;
+  logic [BurstBeatW-1:0] retire_beats;
+  logic [LineCntW-1:0] retire_lines;
+  logic wline_busy;
 
-  logic ar_head_valid, ar_head_mute, ar_room, ar_accept;
-  logic [ AxiLenW-1:0] ar_head_len;
-  // Reads do not count line pieces
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [LineCntW-1:0] ar_head_pieces_m1;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic ar_valid, ar_ready;
+  logic ar_valid, ar_ready, ar_owed_zero;
   ckb_fe_ax_t ar;
-  logic rbeats_idle;
-
-  ckb_fe_win_t [NumWin-1:0] win_q;
-  logic accept_en_q, accept_open;
 
   logic [BurstCntW-1:0] wbursts_q;
   ckb_fault_t b_fault, r_fault, r_fault_pend_q;
   logic [4:0] inj_fire;
 
   // WINDOWS
-  // Windows are registered, and a burst leaves the ingress slice only after the enable has been
-  // high for two cycles, so the first burst after a configuration change sees the new windows.
+  // Registered, so a change reaches the match one cycle later. A burst taken at the pins in the
+  // cycle that acceptance reopens is matched no earlier than the next cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       win_q <= '0;
-      accept_en_q <= 1'b0;
     end else begin
       for (int w = 0; w < NumWin; w++) begin
         win_q[w].en <= cfg_i.win[w].en;
@@ -150,103 +141,96 @@ module ckb_fe
           win_q[w].mask[j] <= (j + WinGranW) >= 32'(cfg_i.win[w].size_log2);
         end
       end
-      accept_en_q <= accept_en_i;
     end
   end
-
-  assign accept_open = accept_en_i && accept_en_q;
 
   // AW
   ckb_fe_ax #(
       .IdW     (IdW),
       .BusLog2 (BusLog2),
       .PortIdx (PortIdx),
+      .IsWrite (1'b1),
       .InjPoint(INJ_AW),
       .AddrCode(FC_AW_ADDR_PAR),
       .CtlCode (FC_AW_CTL_PAR)
   ) u_aw (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .valid_i         (awvalid_i),
-      .ready_o         (awready_o),
-      .id_i            (awid_i),
-      .addr_i          (awaddr_i),
-      .len_i           (awlen_i),
-      .size_i          (awsize_i),
-      .burst_i         (awburst_i),
-      .lock_i          (awlock_i),
-      .cache_i         (awcache_i),
-      .prot_i          (awprot_i),
-      .qos_i           (awqos_i),
-      .addr_par_i      (awaddr_par_i),
-      .ctl_par_i       (awctl_par_i),
-      .accept_en_i     (accept_en_i),
-      .accept_open_i   (accept_open),
-      .safe_i          (safe_i),
-      .win_i           (win_q),
-      .head_valid_o    (aw_head_valid),
-      .head_len_o      (aw_head_len),
-      .head_pieces_m1_o(aw_head_pieces_m1),
-      .head_mute_o     (aw_head_mute),
-      .room_i          (aw_room),
-      .accept_o        (aw_accept),
-      .out_valid_o     (aw_valid),
-      .out_ready_i     (aw_ready),
-      .out_o           (aw),
-      .fault_o         (fault_o[0]),
-      .inj_i           (inj_i),
-      .inj_fire_o      (inj_fire[0])
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .valid_i       (awvalid_i),
+      .ready_o       (awready_o),
+      .id_i          (awid_i),
+      .addr_i        (awaddr_i),
+      .len_i         (awlen_i),
+      .size_i        (awsize_i),
+      .burst_i       (awburst_i),
+      .lock_i        (awlock_i),
+      .cache_i       (awcache_i),
+      .prot_i        (awprot_i),
+      .qos_i         (awqos_i),
+      .addr_par_i    (awaddr_par_i),
+      .ctl_par_i     (awctl_par_i),
+      .accept_en_i   (accept_en_i),
+      .safe_i        (safe_i),
+      .win_i         (win_q),
+      .beat_done_i   (beat_taken),
+      .close_i       (close_taken),
+      .retire_i      (retire),
+      .retire_beats_i(retire_beats),
+      .retire_lines_i(retire_lines),
+      .owed_zero_o   (aw_owed_zero),
+      .mute_taken_o  (aw_mute_taken),
+      .out_valid_o   (aw_valid),
+      .out_ready_i   (aw_ready),
+      .out_o         (aw),
+      .fault_o       (fault_o[0]),
+      .inj_i         (inj_i),
+      .inj_fire_o    (inj_fire[0])
   );
 
   // W
   ckb_fe_wgen #(
       .BusLog2(BusLog2)
   ) u_wgen (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .head_valid_i    (aw_head_valid),
-      .head_len_i      (aw_head_len),
-      .head_pieces_m1_i(aw_head_pieces_m1),
-      .head_mute_i     (aw_head_mute),
-      .room_o          (aw_room),
-      .accept_i        (aw_accept),
-      .beat_taken_i    (beat_taken),
-      .close_taken_i   (close_taken),
-      .lines_idle_o    (lines_idle),
-      .aw_valid_i      (aw_valid),
-      .aw_ready_o      (aw_ready),
-      .aw_i            (aw),
-      .beat_valid_o    (beat_valid),
-      .beat_ready_i    (beat_ready),
-      .beat_o          (beat)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .aw_valid_i  (aw_valid),
+      .aw_ready_o  (aw_ready),
+      .aw_i        (aw),
+      .busy_o      (wgen_busy),
+      .beat_valid_o(beat_valid),
+      .beat_ready_i(beat_ready),
+      .beat_o      (beat)
   );
 
   ckb_fe_wline #(
       .DataW  (DataW),
       .PortIdx(PortIdx)
   ) u_wline (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .wvalid_i     (wvalid_i),
-      .wready_o     (wready_o),
-      .wdata_i      (wdata_i),
-      .wstrb_i      (wstrb_i),
-      .wlast_i      (wlast_i),
-      .wdata_par_i  (wdata_par_i),
-      .wstrb_par_i  (wstrb_par_i),
-      .wlast_par_i  (wlast_par_i),
-      .beat_valid_i (beat_valid),
-      .beat_ready_o (beat_ready),
-      .beat_i       (beat),
-      .beat_taken_o (beat_taken),
-      .close_taken_o(close_taken),
-      .wline_valid_o(wline_valid_o),
-      .wline_ready_i(wline_ready_i),
-      .wline_o      (wline_o),
-      .busy_o       (wline_busy),
-      .fault_o      (fault_o[1]),
-      .inj_i        (inj_i),
-      .inj_fire_o   (inj_fire[1])
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .wvalid_i      (wvalid_i),
+      .wready_o      (wready_o),
+      .wdata_i       (wdata_i),
+      .wstrb_i       (wstrb_i),
+      .wlast_i       (wlast_i),
+      .wdata_par_i   (wdata_par_i),
+      .wstrb_par_i   (wstrb_par_i),
+      .wlast_par_i   (wlast_par_i),
+      .beat_valid_i  (beat_valid),
+      .beat_ready_o  (beat_ready),
+      .beat_i        (beat),
+      .beat_taken_o  (beat_taken),
+      .close_taken_o (close_taken),
+      .retire_o      (retire),
+      .retire_beats_o(retire_beats),
+      .retire_lines_o(retire_lines),
+      .wline_valid_o (wline_valid_o),
+      .wline_ready_i (wline_ready_i),
+      .wline_o       (wline_o),
+      .busy_o        (wline_busy),
+      .fault_o       (fault_o[1]),
+      .inj_i         (inj_i),
+      .inj_fire_o    (inj_fire[1])
   );
 
   // AR
@@ -254,41 +238,45 @@ module ckb_fe
       .IdW     (IdW),
       .BusLog2 (BusLog2),
       .PortIdx (PortIdx),
+      .IsWrite (1'b0),
       .InjPoint(INJ_AR),
       .AddrCode(FC_AR_ADDR_PAR),
       .CtlCode (FC_AR_CTL_PAR)
   ) u_ar (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .valid_i         (arvalid_i),
-      .ready_o         (arready_o),
-      .id_i            (arid_i),
-      .addr_i          (araddr_i),
-      .len_i           (arlen_i),
-      .size_i          (arsize_i),
-      .burst_i         (arburst_i),
-      .lock_i          (arlock_i),
-      .cache_i         (arcache_i),
-      .prot_i          (arprot_i),
-      .qos_i           (arqos_i),
-      .addr_par_i      (araddr_par_i),
-      .ctl_par_i       (arctl_par_i),
-      .accept_en_i     (accept_en_i),
-      .accept_open_i   (accept_open),
-      .safe_i          (safe_i),
-      .win_i           (win_q),
-      .head_valid_o    (ar_head_valid),
-      .head_len_o      (ar_head_len),
-      .head_pieces_m1_o(ar_head_pieces_m1),
-      .head_mute_o     (ar_head_mute),
-      .room_i          (ar_room),
-      .accept_o        (ar_accept),
-      .out_valid_o     (ar_valid),
-      .out_ready_i     (ar_ready),
-      .out_o           (ar),
-      .fault_o         (fault_o[2]),
-      .inj_i           (inj_i),
-      .inj_fire_o      (inj_fire[2])
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .valid_i       (arvalid_i),
+      .ready_o       (arready_o),
+      .id_i          (arid_i),
+      .addr_i        (araddr_i),
+      .len_i         (arlen_i),
+      .size_i        (arsize_i),
+      .burst_i       (arburst_i),
+      .lock_i        (arlock_i),
+      .cache_i       (arcache_i),
+      .prot_i        (arprot_i),
+      .qos_i         (arqos_i),
+      .addr_par_i    (araddr_par_i),
+      .ctl_par_i     (arctl_par_i),
+      .accept_en_i   (accept_en_i),
+      .safe_i        (safe_i),
+      .win_i         (win_q),
+      .beat_done_i   (rvalid_o && rready_i),
+      .close_i       (1'b0),
+      .retire_i      (1'b0),
+      .retire_beats_i('0),
+      .retire_lines_i('0),
+      .owed_zero_o   (ar_owed_zero),
+      // Reads return the count of a muted burst inside the slice
+      /* verilator lint_off PINCONNECTEMPTY */
+      .mute_taken_o  (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .out_valid_o   (ar_valid),
+      .out_ready_i   (ar_ready),
+      .out_o         (ar),
+      .fault_o       (fault_o[2]),
+      .inj_i         (inj_i),
+      .inj_fire_o    (inj_fire[2])
   );
 
   ckb_fe_rgen #(
@@ -296,13 +284,6 @@ module ckb_fe
   ) u_rgen (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .head_valid_i (ar_head_valid),
-      .head_len_i   (ar_head_len),
-      .head_mute_i  (ar_head_mute),
-      .room_o       (ar_room),
-      .accept_i     (ar_accept),
-      .r_taken_i    (rvalid_o && rready_i),
-      .beats_idle_o (rbeats_idle),
       .ar_valid_i   (ar_valid),
       .ar_ready_o   (ar_ready),
       .ar_i         (ar),
@@ -380,14 +361,15 @@ module ckb_fe
     if (!rst_ni) begin
       wbursts_q <= '0;
     end else begin
-      wbursts_q <= wbursts_q + BurstCntW'(aw_accept && !aw_head_mute) -
+      wbursts_q <= wbursts_q + BurstCntW'(awvalid_i && awready_o) - BurstCntW'(aw_mute_taken) -
           BurstCntW'(bvalid_o && bready_i);
     end
   end
 
-  // Bursts held in the ingress slices while acceptance is stopped count as not yet accepted
-  assign idle_o = lines_idle && rbeats_idle && (wbursts_q == '0) && !wline_busy &&
-      !aw_valid && !ar_valid && (!accept_en_i || (!aw_head_valid && !ar_head_valid));
+  // Every accepted burst is counted until it is answered, or until its W beats are taken when it
+  // is never answered.
+  assign idle_o = aw_owed_zero && ar_owed_zero && (wbursts_q == '0) && !aw_valid && !ar_valid &&
+      !wgen_busy && !wline_busy;
 
   `include "ckb_assert.svh"
   // The linter takes the disable clause of these assertions for a synchronous use of the reset

@@ -1,4 +1,4 @@
-// AW or AR ingress: pin slice, parity check, window match and translation.
+// AW or AR ingress: pin slice, flow limits, parity check, window match and translation.
 module ckb_fe_ax
   import ckb_pkg::*;
   import ckb_fe_pkg::*;
@@ -6,6 +6,7 @@ module ckb_fe_ax
     parameter int unsigned IdW = 6,
     parameter int unsigned BusLog2 = 5,  // bytes per beat, log2
     parameter int unsigned PortIdx = 0,
+    parameter bit IsWrite = 1'b1,
     parameter ckb_inj_point_e InjPoint = INJ_AW,
     parameter ckb_fault_e AddrCode = FC_AW_ADDR_PAR,
     parameter ckb_fault_e CtlCode = FC_AW_CTL_PAR
@@ -28,17 +29,19 @@ module ckb_fe_ax
     input  logic [  AddrBytes-1:0] addr_par_i,
     input  logic [AxiCtlBytes-1:0] ctl_par_i,
 
-    // ACCEPTANCE
-    input  logic                       accept_en_i,       // pins
-    input  logic                       accept_open_i,     // slice output
-    input  logic                       safe_i,
-    input  ckb_fe_win_t [  NumWin-1:0] win_i,
-    output logic                       head_valid_o,      // burst waiting at the slice output
-    output logic        [ AxiLenW-1:0] head_len_o,
-    output logic        [LineCntW-1:0] head_pieces_m1_o,
-    output logic                       head_mute_o,       // will never be answered
-    input  logic                       room_i,            // flow limits allow the head
-    output logic                       accept_o,
+    // CONTROL
+    input logic                     accept_en_i,
+    input logic                     safe_i,
+    input ckb_fe_win_t [NumWin-1:0] win_i,
+
+    // FLOW LIMITS
+    input  logic                  beat_done_i,     // one owed beat arrived (W) or left (R)
+    input  logic                  close_i,         // one waiting line got its last beat
+    input  logic                  retire_i,        // a burst not walked line by line finished
+    input  logic [BurstBeatW-1:0] retire_beats_i,
+    input  logic [  LineCntW-1:0] retire_lines_i,
+    output logic                  owed_zero_o,     // no beat or line owed
+    output logic                  mute_taken_o,    // a burst that is never answered left the slice
 
     // CHECKED BURST
     output logic       out_valid_o,
@@ -61,13 +64,32 @@ module ckb_fe_ax
     logic [AddrW-1:0] addr;
   } xfer_t;
 
-  logic  run_q;
-  xfer_t pin_xfer;
+  // Counts taken at the pins travel beside the transfer, out of reach of the injected flip
+  typedef struct packed {
+    logic [BurstBeatW-1:0] beats;
+    logic [LineCntW-1:0] lines;
+    xfer_t xfer;
+  } slot_t;
+
+  logic run_q;
+  logic [WBeatCntW-1:0] beats_q;
+  logic [LineCntW-1:0] lines_q;
+  logic room, take_pin;
+  slot_t pin_slot, head_slot;
   logic  slice_ready;
   logic  head_valid;
-  xfer_t head_raw, head;
+  xfer_t head;
   logic inj_hit, inj_fired_q;
   logic accept;
+
+  logic [AxiIdW-1:0] head_id;
+  logic [AxiLenW-1:0] head_len;
+  logic [2:0] head_size, walked_size;
+  logic [1:0] head_burst;
+  ckb_burst_e walked_burst;
+  logic [AddrBytes-1:0] addr_bad;
+  logic [AxiCtlBytes-1:0] ctl_bad;
+  logic mute, attr_bad, miss, shape_bad;
 
   logic [NumWin-1:0] win_hit;
   logic [$clog2(NumWin)-1:0] win_sel;
@@ -75,19 +97,13 @@ module ckb_fe_ax
   logic [AddrW-1:0] xaddr;
   logic [AddrBytes-1:0] xapar;
 
-  logic [AxiIdW-1:0] head_id;
-  logic [AxiLenW-1:0] head_len;
-  logic [2:0] head_size;
-  logic [1:0] head_burst;
-  logic [AddrBytes-1:0] addr_bad;
-  logic [AxiCtlBytes-1:0] ctl_bad;
-  logic mute, attr_bad, miss, shape_bad;
-
   logic out_valid_q;
   ckb_fe_ax_t out_q, out_d;
   ckb_fault_t fault_q, fault_d;
+  logic retire;
+  logic [BurstBeatW-1:0] retire_beats;
+  logic [LineCntW-1:0] retire_lines;
 
-  // PIN SLICE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       run_q <= 1'b0;
@@ -96,35 +112,79 @@ module ckb_fe_ax
     end
   end
 
-  assign pin_xfer = '{
-          ctl_par: ctl_par_i,
-          addr_par: addr_par_i,
-          ctl:
-          axi_ctl_bytes
-          (
-              AxiIdW'(id_i), len_i, size_i, burst_i, lock_i, cache_i, qos_i, prot_i
-          ),
-          addr: addr_i
-      };
+  // FLOW LIMITS
+  // Only the length compare sees the pins. The owed count is at most 512, so 511 minus it is its
+  // inverted low bits.
+  assign room = !beats_q[WBeatCntW-1] && ({1'b0, len_i} <= ~beats_q[BurstBeatW-1:0]) &&
+      (!IsWrite || (lines_q < LineCntW'(WaitLinesMax)));
+
+  assign ready_o = slice_ready && run_q && accept_en_i && (!valid_i || room);
+  assign take_pin = valid_i && ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beats_q <= '0;
+      lines_q <= '0;
+    end else begin
+      beats_q <= beats_q + (take_pin ? WBeatCntW'(pin_slot.beats) : '0) -
+          WBeatCntW'(beat_done_i) - (retire ? WBeatCntW'(retire_beats) : '0);
+      if (IsWrite) begin
+        lines_q <= lines_q + (take_pin ? pin_slot.lines : '0) - LineCntW'(close_i) -
+            (retire ? retire_lines : '0);
+      end
+    end
+  end
+
+  assign owed_zero_o = (beats_q == '0) && (lines_q == '0);
+
+  // A read that is never answered owes no R beats, so its count is returned when it is decoded
+  if (IsWrite) begin : g_retire_write
+    assign retire = retire_i;
+    assign retire_beats = retire_beats_i;
+    assign retire_lines = retire_lines_i;
+  end else begin : g_retire_read
+    logic unused_retire;
+    assign unused_retire = retire_i ^ (^retire_beats_i) ^ (^retire_lines_i);
+    assign retire = accept && mute;
+    assign retire_beats = head_slot.beats;
+    assign retire_lines = '0;
+  end
+
+  // PIN SLICE
+  always_comb begin
+    pin_slot.xfer = '{
+        ctl_par: ctl_par_i,
+        addr_par: addr_par_i,
+        ctl: axi_ctl_bytes(AxiIdW'(id_i), len_i, size_i, burst_i, lock_i, cache_i, qos_i, prot_i),
+        addr: addr_i
+    };
+    pin_slot.beats = BurstBeatW'(len_i) + 1'b1;
+    pin_slot.lines = '0;
+    if (IsWrite) begin
+      pin_slot.lines = line_pieces_m1(addr_i[PageOffW-1:0], len_i, walk_size(size_i, 3'(BusLog2)),
+                                      walk_burst(burst_i, len_i)) + 1'b1;
+    end
+  end
 
   ckb_skid #(
-      .Width(XferW)
+      .Width($bits(slot_t))
   ) u_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (valid_i && ready_o),
+      .in_valid_i (take_pin),
       .in_ready_o (slice_ready),
-      .in_data_i  (pin_xfer),
+      .in_data_i  (pin_slot),
       .out_valid_o(head_valid),
       .out_ready_i(accept),
-      .out_data_o (head_raw)
+      .out_data_o (head_slot)
   );
 
-  assign ready_o = slice_ready && run_q && accept_en_i;
+  assign accept = head_valid && (!out_valid_q || out_ready_i);
+  assign mute_taken_o = accept && mute;
 
   // INJECTION
   assign inj_hit = inj_i.armed && (inj_i.point == InjPoint) && !inj_fired_q;
-  assign head = inj_hit ? (head_raw ^ (XferW'(1) << inj_i.bit_idx)) : head_raw;
+  assign head = inj_hit ? (head_slot.xfer ^ (XferW'(1) << inj_i.bit_idx)) : head_slot.xfer;
   assign inj_fire_o = inj_hit && accept;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -137,11 +197,13 @@ module ckb_fe_ax
     end
   end
 
-  // HEAD FIELDS
+  // PARITY CHECK
   assign head_id = head.ctl[0+:AxiIdW];
   assign head_len = head.ctl[8+:AxiLenW];
   assign head_burst = head.ctl[16+:2];
   assign head_size = head.ctl[18+:3];
+  assign walked_size = walk_size(head_size, 3'(BusLog2));
+  assign walked_burst = walk_burst(head_burst, head_len);
 
   for (genvar b = 0; b < AddrBytes; b++) begin : g_addr_chk
     assign addr_bad[b] = par_bad(head.addr[8*b+:8], head.addr_par[b]);
@@ -152,22 +214,6 @@ module ckb_fe_ax
 
   assign mute = ctl_bad[CtlParId] || ctl_bad[CtlParLen] || ctl_bad[CtlParShape];
   assign attr_bad = (|addr_bad) || ctl_bad[CtlParAttr] || ctl_bad[CtlParProt];
-
-  assign head_valid_o = head_valid;
-  assign head_len_o = head_len;
-  assign head_mute_o = mute;
-  assign head_pieces_m1_o = line_pieces_m1(
-      head.addr[PageOffW-1:0],
-      head_len,
-      walk_size(
-          head_size, 3'(BusLog2)
-      ),
-      walk_burst(
-          head_burst, head_len)
-  );
-
-  assign accept = head_valid && room_i && accept_open_i && (!out_valid_q || out_ready_i);
-  assign accept_o = accept;
 
   // WINDOWS
   for (genvar w = 0; w < NumWin; w++) begin : g_win
@@ -196,12 +242,10 @@ module ckb_fe_ax
   end
 
   // DECISION
-  assign shape_bad = (head_burst == 2'b11) ||
-      (head_size > 3'(BusLog2)) ||
+  assign shape_bad = (head_burst == 2'b11) || (head_size > 3'(BusLog2)) ||
       ((head_burst == AXI_BURST_WRAP) &&
-       ((walk_burst(
-      head_burst, head_len
-  ) != AXI_BURST_WRAP) || ((head.addr[PageOffW-1:0] & size_mask(
+       ((walked_burst != AXI_BURST_WRAP) ||
+        ((head.addr[PageOffW-1:0] & size_mask(
       head_size
   )) != '0)));
 
@@ -213,8 +257,10 @@ module ckb_fe_ax
         addr: xaddr,
         apar: xapar,
         len: head_len,
-        size: walk_size(head_size, 3'(BusLog2)),
-        burst: walk_burst(head_burst, head_len)
+        size: walked_size,
+        burst: walked_burst,
+        count_beats: head_slot.beats,
+        count_lines: head_slot.lines
     };
     if (mute) begin
       out_d.act = ACT_MUTE;
@@ -267,7 +313,8 @@ module ckb_fe_ax
 
   `include "ckb_assert.svh"
   `CKB_ASSERT_HANDSHAKE(a_out, out_valid_o, out_ready_i, out_o)
-  `CKB_ASSERT(a_no_accept_when_closed, accept |-> accept_open_i)
+  `CKB_ASSERT(a_beats_limit, beats_q <= WBeatCntW'(FlowBeatMax))
+  `CKB_ASSERT(a_no_ready_in_reset, !run_q |-> !ready_o)
   `CKB_ASSERT_KNOWN(a_fault_known, fault_o.valid)
 
 endmodule

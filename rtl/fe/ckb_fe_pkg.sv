@@ -4,9 +4,10 @@ package ckb_fe_pkg;
   import ckb_pkg::*;
 
   localparam int unsigned PageOffW = 12;  // an AXI burst stays inside one 4 KiB page
-  localparam int unsigned WBeatCntW = 10;  // counts 0 to 767
+  localparam int unsigned WBeatCntW = 10;  // owed beats of a port, 0 to 512
   localparam int unsigned FlowBeatMax = 512;  // owed W or R beats per port
   localparam int unsigned LineCntW = 8;  // lines waiting for W data, 0 to 192
+  localparam int unsigned BurstBeatW = 9;  // beats of one burst, 1 to 256
 
   // What the front end does with an accepted burst
   typedef enum logic [1:0] {
@@ -25,6 +26,8 @@ package ckb_fe_pkg;
     logic [AxiLenW-1:0] len;
     logic [2:0] size;  // clamped to the bus width
     ckb_burst_e burst;  // reserved codes and bad WRAP lengths walk as INCR
+    logic [BurstBeatW-1:0] count_beats;  // as counted at the pins
+    logic [LineCntW-1:0] count_lines;
   } ckb_fe_ax_t;
 
   // Registered window with its compare mask over address bits 39:12
@@ -45,6 +48,8 @@ package ckb_fe_pkg;
     logic [1:0] part;  // bus-wide part of the line
     logic close;  // last beat of a line piece
     logic last;  // last beat of the burst
+    logic [BurstBeatW-1:0] retire_beats;  // owed counts released when this place is taken
+    logic [LineCntW-1:0] retire_lines;
   } ckb_fe_beat_t;
 
   // Walked burst shape: a WRAP length other than 2, 4, 8 or 16 beats walks as INCR

@@ -1,4 +1,4 @@
-// Read burst split into line pieces, and the AR flow limit.
+// Read burst split into line pieces.
 module ckb_fe_rgen
   import ckb_pkg::*;
   import ckb_fe_pkg::*;
@@ -8,19 +8,12 @@ module ckb_fe_rgen
     input logic clk_i,
     input logic rst_ni,
 
-    // FLOW LIMIT AT ACCEPTANCE
-    input  logic               head_valid_i,
-    input  logic [AxiLenW-1:0] head_len_i,
-    input  logic               head_mute_i,
-    output logic               room_o,
-    input  logic               accept_i,
-    input  logic               r_taken_i,     // an R beat left on the pins
-    output logic               beats_idle_o,
-
     // CHECKED AR
     input  logic       ar_valid_i,
     output logic       ar_ready_o,
+    /* verilator lint_off UNUSEDSIGNAL */  // reads count no lines
     input  ckb_fe_ax_t ar_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // PIECES
     output logic       rline_valid_o,
@@ -29,9 +22,6 @@ module ckb_fe_rgen
 );
 
   localparam int unsigned RemW = AxiLenW + 1;  // 1 to 256 beats
-
-  logic [WBeatCntW-1:0] rbeats_q;
-  logic [WBeatCntW-1:0] owed_after;
 
   logic active_q, first_q;
   logic [PageOffW-1:0] cur_q, wmask_q;
@@ -54,21 +44,6 @@ module ckb_fe_rgen
   logic [6:0] nbeats;
   logic [PageOffW-1:0] next_line, next;
   ckb_rline_t piece;
-
-  // FLOW COUNTER
-  assign owed_after = rbeats_q + WBeatCntW'(head_len_i);
-  assign room_o = head_valid_i && (owed_after < WBeatCntW'(FlowBeatMax));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rbeats_q <= '0;
-    end else begin
-      rbeats_q <= rbeats_q + ((accept_i && !head_mute_i) ? WBeatCntW'(head_len_i) + 1'b1 : '0) -
-          WBeatCntW'(r_taken_i);
-    end
-  end
-
-  assign beats_idle_o = (rbeats_q == '0);
 
   // PIECE SIZE
   assign one_piece = (burst_q == AXI_BURST_FIXED) || (act_q != ACT_DO);
@@ -118,7 +93,7 @@ module ckb_fe_rgen
       cur_q <= ar_i.addr[PageOffW-1:0] & ~size_mask(ar_i.size);
       start_q <= ar_i.addr[LineOffW-1:0];
       wmask_q <= wrap_mask(ar_i.size, ar_i.len);
-      rem_q <= RemW'(ar_i.len) + 1'b1;
+      rem_q <= ar_i.count_beats;
       size_q <= ar_i.size;
       burst_q <= ar_i.burst;
       act_q <= ar_i.act;
@@ -170,7 +145,5 @@ module ckb_fe_rgen
   `include "ckb_assert.svh"
   `CKB_ASSERT_HANDSHAKE(a_rline, rline_valid_o, rline_ready_i, rline_o)
   `CKB_ASSERT(a_piece_beats, rline_valid_o |-> (rline_o.nbeats != '0) && (rline_o.nbeats <= 7'd64))
-  `CKB_ASSERT(a_rbeats_limit, rbeats_q <= WBeatCntW'(FlowBeatMax))
-  `CKB_ASSERT(a_accept_has_room, accept_i |-> room_o)
 
 endmodule

@@ -1,4 +1,4 @@
-// Write burst walk: one line place per W beat, and the AW flow limits.
+// Write burst walk: the place in its line of every W beat.
 module ckb_fe_wgen
   import ckb_pkg::*;
   import ckb_fe_pkg::*;
@@ -8,32 +8,17 @@ module ckb_fe_wgen
     input logic clk_i,
     input logic rst_ni,
 
-    // FLOW LIMITS AT ACCEPTANCE
-    input  logic                head_valid_i,
-    input  logic [ AxiLenW-1:0] head_len_i,
-    input  logic [LineCntW-1:0] head_pieces_m1_i,
-    input  logic                head_mute_i,
-    output logic                room_o,
-    input  logic                accept_i,
-    input  logic                beat_taken_i,      // a W beat left the slice
-    input  logic                close_taken_i,     // and it closed a line piece
-    output logic                lines_idle_o,      // no line or beat owed
-
     // CHECKED AW
     input  logic       aw_valid_i,
     output logic       aw_ready_o,
     input  ckb_fe_ax_t aw_i,
+    output logic       busy_o,
 
     // BEAT PLACES
     output logic         beat_valid_o,
     input  logic         beat_ready_i,
     output ckb_fe_beat_t beat_o
 );
-
-  logic [LineCntW-1:0] lines_q;
-  logic [WBeatCntW-1:0] wbeats_q;
-  logic [WBeatCntW-1:0] owed_after;
-  logic counted;
 
   logic active_q;
   logic [PageOffW-1:0] cur_q, wmask_q;
@@ -45,6 +30,8 @@ module ckb_fe_wgen
   logic [AxiIdW-1:0] id_q;
   logic [WinBaseW-1:0] page_q;
   logic [AddrBytes-1:0] pbase_q;  // address parity with bits 11:6 taken out
+  logic [BurstBeatW-1:0] count_beats_q;
+  logic [LineCntW-1:0] count_lines_q;
 
   logic slot_ready;
   logic emit, last, load;
@@ -52,29 +39,10 @@ module ckb_fe_wgen
   logic wrapped, close;
   ckb_fe_beat_t beat;
 
-  // FLOW COUNTERS
-  assign counted = accept_i && !head_mute_i;
-  assign owed_after = wbeats_q + WBeatCntW'(head_len_i);
-  assign room_o = head_valid_i && (lines_q < LineCntW'(WaitLinesMax)) &&
-      (owed_after < WBeatCntW'(FlowBeatMax));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lines_q  <= '0;
-      wbeats_q <= '0;
-    end else begin
-      lines_q <= lines_q + (counted ? head_pieces_m1_i + 1'b1 : '0) - LineCntW'(close_taken_i);
-      wbeats_q <= wbeats_q + (counted ? WBeatCntW'(head_len_i) + 1'b1 : '0) -
-          WBeatCntW'(beat_taken_i);
-    end
-  end
-
-  assign lines_idle_o = (lines_q == '0) && (wbeats_q == '0);
-
   // WALK
-  assign emit = active_q && slot_ready;
   // A burst with a corrupted control byte takes its W beats up to WLAST under one place, because
   // its LEN cannot be trusted.
+  assign emit = active_q && slot_ready;
   assign last = (rem_q == '0) || (act_q == ACT_MUTE);
   assign load = aw_valid_i && aw_ready_o;
   assign aw_ready_o = !active_q || (emit && last);
@@ -92,7 +60,7 @@ module ckb_fe_wgen
     endcase
   end
 
-  assign close = (act_q != ACT_MUTE) && (last || ((burst_q != AXI_BURST_FIXED) &&
+  assign close = (act_q == ACT_DO) && (last || ((burst_q != AXI_BURST_FIXED) &&
       ((next[PageOffW-1:LineOffW] != cur_q[PageOffW-1:LineOffW]) ||
        ((burst_q == AXI_BURST_WRAP) && wrapped))));
 
@@ -122,13 +90,19 @@ module ckb_fe_wgen
         aw_i.apar[1] ^ (^aw_i.addr[11:8]),
         aw_i.apar[0] ^ (^aw_i.addr[7:0])
       };
+      count_beats_q <= aw_i.count_beats;
+      count_lines_q <= aw_i.count_lines;
     end else if (emit) begin
       cur_q <= next;
       rem_q <= rem_q - 1'b1;
     end
   end
 
+  assign busy_o = active_q;
+
   // BEAT PLACE
+  // A burst that is not walked line by line returns its counted lines with its last place, and a
+  // muted one its counted beats as well.
   always_comb begin
     beat = '{
         act: act_q,
@@ -138,8 +112,16 @@ module ckb_fe_wgen
         apar: {pbase_q[AddrBytes-1:2], pbase_q[1] ^ (^cur_q[11:8]), pbase_q[0] ^ (^cur_q[7:6])},
         part: 2'(cur_q[LineOffW-1:0] >> BusLog2),
         close: close,
-        last: last
+        last: last,
+        retire_beats: '0,
+        retire_lines: '0
     };
+    if (act_q != ACT_DO) begin
+      beat.retire_lines = count_lines_q;
+    end
+    if (act_q == ACT_MUTE) begin
+      beat.retire_beats = count_beats_q;
+    end
   end
 
   ckb_skid #(
@@ -156,9 +138,8 @@ module ckb_fe_wgen
   );
 
   `include "ckb_assert.svh"
-  `CKB_ASSERT(a_lines_no_underflow, close_taken_i |-> (lines_q != '0) || accept_i)
-  `CKB_ASSERT(a_beats_no_underflow, beat_taken_i |-> (wbeats_q != '0) || accept_i)
-  `CKB_ASSERT(a_beats_limit, wbeats_q <= WBeatCntW'(FlowBeatMax))
-  `CKB_ASSERT(a_accept_has_room, accept_i |-> room_o)
+  `CKB_ASSERT_HANDSHAKE(a_beat, beat_valid_o, beat_ready_i, beat_o)
+  `CKB_ASSERT(a_walk_counted,
+              load && (aw_i.act == ACT_DO) |-> (aw_i.count_beats == BurstBeatW'(aw_i.len) + 1'b1))
 
 endmodule

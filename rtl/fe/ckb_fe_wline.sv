@@ -21,11 +21,14 @@ module ckb_fe_wline
     input  logic               wlast_par_i,
 
     // BEAT PLACES
-    input  logic         beat_valid_i,
-    output logic         beat_ready_o,
-    input  ckb_fe_beat_t beat_i,
-    output logic         beat_taken_o,
-    output logic         close_taken_o,
+    input  logic                          beat_valid_i,
+    output logic                          beat_ready_o,
+    input  ckb_fe_beat_t                  beat_i,
+    output logic                          beat_taken_o,
+    output logic                          close_taken_o,
+    output logic                          retire_o,
+    output logic         [BurstBeatW-1:0] retire_beats_o,
+    output logic         [  LineCntW-1:0] retire_lines_o,
 
     // LINES
     output logic       wline_valid_o,
@@ -70,7 +73,10 @@ module ckb_fe_wline
   logic beat_valid_q;
   logic beat_bad_q;
   beat_t beat_q;
+  // The retire counts act when a place is taken and are not needed in the merge
+  /* verilator lint_off UNUSEDSIGNAL */
   ckb_fe_beat_t place_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic beat_done;
 
   logic [LineBytes-1:0] mask_q;
@@ -138,6 +144,9 @@ module ckb_fe_wline
   assign beat_ready_o = take && ((beat_i.act != ACT_MUTE) || head.last);
   assign beat_taken_o = take && (beat_i.act != ACT_MUTE);
   assign close_taken_o = take && beat_i.close;
+  assign retire_o = beat_ready_o && beat_i.last && (beat_i.act != ACT_DO);
+  assign retire_beats_o = beat_i.retire_beats;
+  assign retire_lines_o = beat_i.retire_lines;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

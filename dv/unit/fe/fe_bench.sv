@@ -171,6 +171,8 @@ module fe_bench
   int   w_beats = 0;
   logic hold_w = 0;
   int   accepts = 0;
+  int   ar_accepts = 0;
+  logic hold_r = 0;
   logic w_inj_next = 0;
   logic awready_q, wready_q, arready_q;
   logic b_ready_q, r_ready_q;
@@ -639,7 +641,7 @@ module fe_bench
     wline_ready <= ($urandom % 100) < ready_pct;
     rline_ready <= ($urandom % 100) < ready_pct;
     bready <= ($urandom % 100) < ready_pct;
-    rready <= ($urandom % 100) < ready_pct;
+    rready <= !hold_r && (($urandom % 100) < ready_pct);
   end
 
   always @(posedge clk) begin
@@ -842,7 +844,8 @@ module fe_bench
   endtask
 
   always @(posedge clk) begin
-    if (rst_n && dut.u_aw.accept_o) accepts++;
+    if (rst_n && awvalid && awready) accepts++;
+    if (rst_n && arvalid && arready) ar_accepts++;
   end
 
   task automatic inject(input ckb_inj_point_e point, input int bit_idx);
@@ -1162,6 +1165,33 @@ module fe_bench
       errors++;
     end
     hold_w = 0;
+    wait_idle();
+
+    hold_w  = 1;
+    accepts = 0;
+    write_burst(mk(1, 40'h00_000A_0000, 255, 0, 1), 0, 0, -1);
+    write_burst(mk(2, 40'h00_000A_1000, 254, 0, 1), 0, 0, -1);
+    write_burst(mk(3, 40'h00_000A_2000, 0, 0, 1), 0, 0, -1);
+    write_burst(mk(4, 40'h00_000A_3000, 0, 0, 1), 0, 0, -1);
+    repeat (100) @(posedge clk);
+    if (accepts != 3) begin
+      $error("%0d bursts accepted up to 512 owed W beats, want 3", accepts);
+      errors++;
+    end
+    hold_w = 0;
+    wait_idle();
+
+    hold_r = 1;
+    ar_accepts = 0;
+    for (int i = 0; i < 3; i++) begin
+      read_burst(mk(i, 40'h00_000A_8000 + 40'(i * 4096), 255, 0, 1));
+    end
+    repeat (600) @(posedge clk);
+    if (ar_accepts != 2) begin
+      $error("%0d read bursts of 256 beats accepted with R held, want 2", ar_accepts);
+      errors++;
+    end
+    hold_r = 0;
     wait_idle();
     check_faults("flow limits");
 
