@@ -171,7 +171,17 @@ module fe_bench
   int   w_beats = 0;
   logic hold_w = 0;
   int   accepts = 0;
+  int   pauses = 0;
   int   ar_accepts = 0;
+  logic aw_cur_answered, ar_cur_answered;
+  int aw_answerable = 0, ar_answerable = 0, b_total = 0, rlast_total = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && awvalid && awready && aw_cur_answered) aw_answerable++;
+    if (rst_n && arvalid && arready && ar_cur_answered) ar_answerable++;
+    if (rst_n && bvalid && bready) b_total++;
+    if (rst_n && rvalid && rready && rlast) rlast_total++;
+  end
   logic hold_r = 0;
   logic w_inj_next = 0;
   logic awready_q, wready_q, arready_q;
@@ -520,6 +530,7 @@ module fe_bench
       if (rst_n && !awvalid && aw_q.size() > 0 && (full_rate || ($urandom % 100) < 80)) begin
         b = aw_q.pop_front();
         awvalid = 1;
+        aw_cur_answered = !(b.flip[5] || b.flip[6] || b.flip[7] || b.pin_len_xor != 0);
         awid = b.id;
         awaddr = b.addr ^ b.pin_xor;
         awlen = b.len ^ b.pin_len_xor;
@@ -579,6 +590,7 @@ module fe_bench
       if (rst_n && !arvalid && ar_q.size() > 0 && (full_rate || ($urandom % 100) < 80)) begin
         b = ar_q.pop_front();
         arvalid = 1;
+        ar_cur_answered = !(b.flip[5] || b.flip[6] || b.flip[7] || b.pin_len_xor != 0);
         arid = b.id;
         araddr = b.addr ^ b.pin_xor;
         arlen = b.len ^ b.pin_len_xor;
@@ -789,6 +801,30 @@ module fe_bench
   end
 
   // TEST STEPS
+  // Acceptance stops while traffic runs; idle must mean every accepted burst was answered
+  task automatic pause_until_idle(input int after);
+    int guard;
+    repeat (after) @(posedge clk);
+    @(negedge clk);
+    accept_en = 0;
+    guard = 0;
+    do begin
+      @(posedge clk);
+      guard++;
+      if (guard > 2 && (awvalid && awready || arvalid && arready)) begin
+        $error("AW or AR taken while acceptance is stopped");
+        errors++;
+      end
+    end while (!idle && guard < 50000);
+    @(negedge clk);
+    if (!idle || aw_answerable != b_total || ar_answerable != rlast_total) begin
+      $error("idle %0d with %0d of %0d writes and %0d of %0d reads answered", idle, b_total,
+             aw_answerable, rlast_total, ar_answerable);
+      errors++;
+    end
+    pauses++;
+    accept_en = 1;
+  endtask
   always @(posedge clk) begin
     cycle++;
     if (rst_n && wvalid && wready) begin
@@ -1207,6 +1243,15 @@ module fe_bench
       read_burst(b);
       if (i % 50 == 0) ready_pct = 20 + $urandom % 80;
     end
+    fork
+      begin
+        pause_until_idle(400);
+        pause_until_idle(700);
+        pause_until_idle(900);
+      end
+    join_none
+    wait_idle();
+    while (pauses < 3) @(posedge clk);
     wait_idle();
     check_faults("random");
 
