@@ -103,13 +103,25 @@ module ckb_rd
   logic       piece_take;
   ckb_rline_t piece;
 
+  // The input stays closed through reset and opens in the cycle after.
+  logic       alive_q;
+  logic       in_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alive_q <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+    end
+  end
+
   ckb_skid #(
       .Width($bits(ckb_rline_t))
   ) u_in (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (rline_valid_i),
-      .in_ready_o (rline_ready_o),
+      .in_valid_i (rline_valid_i && alive_q),
+      .in_ready_o (in_ready),
       .in_data_i  (rline_i),
       .out_valid_o(piece_valid),
       .out_ready_i(piece_take),
@@ -122,6 +134,8 @@ module ckb_rd
     return (NumPorts == 1) ? '0 : PortIdxW'(port);
   endfunction
   // verilator lint_on UNUSEDSIGNAL
+
+  assign rline_ready_o = in_ready && alive_q;
 
   // READ BURST SLOTS
   logic [NumRdSlot-1:0] slot_busy_q, slot_busy_d;

@@ -226,12 +226,14 @@ module ckb_rd_trk
           zero_d[t]   = 1'b1;
           slverr_d[t] = 1'b1;
           late_d[t]   = issued_q[t] ? ~got_d[t] : 2'b00;
-        end else if (tick_i) begin
-          if (age_q[t] >= timeout_limit_i) begin
-            to_seen_d[t] = 1'b1;
-            to_pend_d[t] = to_pend_q[t] || !to_seen_q[t];
-          end else begin
+        end else begin
+          if (tick_i && (age_q[t] != '1)) begin
             age_d[t] = age_q[t] + 1'b1;
+          end
+          // A limit of zero turns the timeout off
+          if (!to_seen_q[t] && (timeout_limit_i != '0) && (age_q[t] >= timeout_limit_i)) begin
+            to_seen_d[t] = 1'b1;
+            to_pend_d[t] = 1'b1;
           end
         end
       end
