@@ -229,9 +229,9 @@ commit pipeline), and an unreached cover fails the run.
      - no error, every cover reached
    * - cycle
      - 2 lines, 2 trackers, 4 writes, ``RETRY_MAX`` 2, 2 acquire and 2 release credits
-     - 702,719
-     - 2,951,008
-     - 78 s
+     - 687,040
+     - 2,885,046
+     - 44 s
      - no error, every cover reached
 
 The runs took place on an 8-thread host. The models leave out the following, to stay inside the time
@@ -277,8 +277,10 @@ Model findings
        1.
      - high
      - An owned head answers PENDING even while being merged into, and commits at top priority once
-       the merge finishes. A tracker that has answered PENDING takes no further merge. RETURNED for
-       a line being merged into applies to trackers that are not head.
+       the merge finishes. RETURNED for a line being merged into applies to trackers that are not
+       head. In addition, a tracker on its final attempt or one that has answered PENDING takes no
+       merge. The cycle model shows that either rule alone keeps the bound, and the design uses
+       both.
      - message and cycle model runs. Top level not yet covered
    * - M3. A tracker that is not head gets its grant after snoop-seen, sends a release and at once
        a new get-ownership for the same line. The get-ownership travels in the acquire class and can
@@ -294,9 +296,9 @@ Model findings
        back after the first buffer read, and the write-line leaves without the new bytes while its
        burst gets B OKAY.
      - high
-     - Decision: selection wins. A new line merges only into a tail tracker that is neither
-       selected in this cycle nor in the commit pipeline, otherwise it takes its own tracker and
-       waits for the write-line.
+     - Decision: the merge wins. A tracker that a new line merges into is held out of commit
+       selection in that cycle. A tracker already in the commit pipeline, merging, urgent or on its
+       final attempt takes no merge, and the new line takes its own tracker and waits.
      - cycle model run. Top level not yet covered
    * - P2. Writes to line A merge into one tracker, a third write of A arrives while it commits and
        waits behind it, and a snoop on A is compared in that cycle. Both trackers carry A, so the
@@ -329,3 +331,11 @@ Model findings
      - Decision: the send stage always wins the REQ slot, the release credit is taken at commit
        select, and a tracker that has answered PENDING takes no merge.
      - cycle model run
+   * - P6. Four writes of one line: the first commits, the second takes a tracker that waits
+       behind it and the third merges into that tracker. The fourth arrives during the merge, takes
+       the first tracker once it is freed, and waits too. If a same-line wait counts every other
+       tracker of the line, the two waiting trackers wait for each other and nothing commits.
+     - medium
+     - None needed. The architecture already makes every wait point to an older tracker, and the
+       cycle model's liveness check fails as soon as a wait also counts a younger one.
+     - cycle model run. Top level not yet covered

@@ -1,5 +1,5 @@
 -- Cycle model of the write engine: tracker table, snoop pipeline and commit
--- pipeline, two trackers, two lines, three writes of one ordered domain.
+-- pipeline, two trackers, two lines, four writes of one ordered domain.
 -- Every firing of "clock" is one cycle of the engine. The home and the CPU
 -- act between cycles, so any fabric latency of zero or more cycles is
 -- covered. Left out: write-acks and the burst table, the DAT out credit pool
@@ -256,6 +256,7 @@ var
   slot_used: boolean;
   answer: srsp_t;
   tail: trk_sel_t;
+  merge_into: trk_sel_t;
   spare: trk_sel_t;
   same_line: boolean;
   hits: 0..2;
@@ -264,6 +265,23 @@ begin
   old := trk;
   for t: trk_t do
     head[t] := old[t].st != T_FREE & is_head(old, t);
+  end;
+
+  -- A new line that merges into the tail tracker holds that tracker out of
+  -- this cycle's commit selection. Urgent trackers, trackers on their final
+  -- attempt and trackers already merging take no merge.
+  merge_into := 2;
+  if line_in != 2 then
+    tail := 2;
+    for t: trk_t do
+      if old[t].st != T_FREE & (tail = 2 | old[t].first > old[tail].first) then
+        tail := t;
+      end;
+    end;
+    if tail != 2 & old[tail].line = line_in & old[tail].st != T_COMMIT
+       & !old[tail].urgent & old[tail].merge = 0 & old[tail].retries < RETRY_MAX then
+      merge_into := tail;
+    end;
   end;
 
   -- respond
@@ -311,7 +329,7 @@ begin
   clear_commit(read0);
   for t: trk_t do
     if selected = 2 & old[t].st = T_OWNED & head[t] & old[t].merge = 0
-       & rel_credits > 0 then
+       & merge_into != t & rel_credits > 0 then
       selected := t;
     end;
   end;
@@ -435,31 +453,24 @@ begin
     end;
   end;
 
-  -- new line: merge into the tail tracker, or allocate. A tracker selected
-  -- in this cycle or marked urgent takes no merge.
+  -- new line: merge into the tail tracker, or allocate
   if line_in != 2 then
-    tail := 2;
     spare := 2;
     same_line := false;
     for t: trk_t do
       if trk[t].st = T_FREE then
         spare := t;
-      elsif tail = 2 then
-        tail := t;
-      elsif trk[t].first > trk[tail].first then
-        tail := t;
-      end;
-      if trk[t].st != T_FREE & trk[t].line = line_in then
+      elsif trk[t].line = line_in then
         same_line := true;
       end;
     end;
-    if tail != 2 & trk[tail].line = line_in & trk[tail].st != T_COMMIT
-       & !trk[tail].urgent then
-      if trk[tail].merge = 0 then
-        trk[tail].merge := MERGE_CYCLES;
-        trk[tail].merge_write := next_write;
-        next_write := next_write + 1;
+    if merge_into != 2 then
+      if trk[merge_into].st = T_FREE | trk[merge_into].st = T_COMMIT then
+        error "merge into a tracker that is committing";
       end;
+      trk[merge_into].merge := MERGE_CYCLES;
+      trk[merge_into].merge_write := next_write;
+      next_write := next_write + 1;
     elsif spare != 2 then
       if same_line then
         trk[spare].st := T_WAIT;
@@ -478,12 +489,13 @@ begin
     end;
   end;
 
-  -- same-line wait ends once the older tracker has sent its write-line
+  -- same-line wait ends once every older tracker of the line has sent
   for t: trk_t do
     if old[t].st = T_WAIT & trk[t].st = T_WAIT then
       same_line := false;
       for u: trk_t do
-        if u != t & old[u].st != T_FREE & old[u].line = old[t].line then
+        if u != t & old[u].st != T_FREE & old[u].line = old[t].line
+           & old[u].first < old[t].first then
           same_line := true;
         end;
       end;
