@@ -231,6 +231,7 @@ class X1Env:
         self.proto_allowed = 0
         self.status_base = 0
         self.notes = []
+        self.error_domains = set()
         self.cycle = 0
         self.last_progress = 0
         self.hang_cycles = HANG_CYCLES
@@ -353,6 +354,7 @@ class X1Env:
             channel.clear()
         self._clear_traffic()
         self.model.reset()
+        self.error_domains = set()
         await ClockCycles(self.dut.clk, cycles)
         self.dut.rst_n.value = 1
         self.in_reset = False
@@ -427,6 +429,37 @@ class X1Env:
                 self.error(f"STATE {value:#x} did not reach state {state} in {timeout_cycles} cycles")
                 return value
 
+    async def flush(self, timeout_cycles=4000):
+        """CMD.flush: every burst not yet answered may now end OKAY or SLVERR."""
+        start = self.fabric.now()
+        await self.reg_write(bm.REG_CMD, bm.CMD_FLUSH)
+        self.model.enter_flush()
+        self.relax_outstanding()
+        await self.wait_state(bm.STATE_SAFE, timeout_cycles)
+        return self.fabric.now() - start
+
+    def relax_outstanding(self):
+        for handle in self.writes:
+            if handle.bresp is None and handle.expect.answered and not handle.lost:
+                handle.expect.resp |= {bm.OKAY, bm.SLVERR}
+                handle.expect.note += " (flush)"
+        for handle in self.reads:
+            if len(handle.rresp) < handle.expect.length and handle.expect.answered:
+                handle.allowed_resp |= {bm.OKAY, bm.SLVERR}
+                handle.expect.note += " (flush)"
+
+    async def check_failed_domains(self, clear=True):
+        """DOM_FAILED must hold exactly the ordered domains whose writes ended in error."""
+        expected = self.model.failed | self.error_domains
+        seen = set()
+        for offset, base in ((bm.REG_DOM_FAILED_LO, 0), (bm.REG_DOM_FAILED_HI, 32)):
+            value = await self.reg_read(offset)
+            seen |= {base + bit for bit in range(32) if (value >> bit) & 1}
+        if seen != expected:
+            self.error(f"DOM_FAILED holds domains {sorted(seen)}, expected {sorted(expected)}")
+        if clear and seen | expected:
+            await self.clear_failed_domains(sorted(seen | expected))
+
     async def clear_fault_status(self):
         """Check FAULT_STATUS against the faults expected since the last clear, then clear it."""
         await self._check_fault_status()
@@ -448,6 +481,7 @@ class X1Env:
         if high:
             await self.reg_write(bm.REG_DOM_FAILED_HI, high)
         self.model.clear_failed(domains)
+        self.error_domains -= set(domains)
 
     # STIMULUS
     def random_bytes(self, count):
@@ -693,6 +727,8 @@ class X1Env:
         if bresp not in expect.resp:
             self.error(f"BRESP {bm.RESP_NAMES[bresp]} for {expect.describe()}")
         _sample_bresp(bresp)
+        if bresp != bm.OKAY and expect.domain is not None:
+            self.error_domains.add(expect.domain)
         if not expect.fatal:
             self.checkers.b_response(self.cycle, 0, bid, bresp)
         handle.done.set()
@@ -811,6 +847,7 @@ class X1Env:
         self._check_faults()
         if check_status:
             await self._check_fault_status()
+            await self.check_failed_domains(clear=False)
         proto = self._bit(self.dut.proto_bad, "proto_bad") & ~self.proto_allowed
         if proto:
             self.error(f"harness rule flags {proto:#06b} (bit 0 B held, 1 R held, 2 busy in reset, "

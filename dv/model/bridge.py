@@ -397,6 +397,7 @@ class BridgeModel:
             expect.performed = False
             expect.resp = {SLVERR}
             expect.note = "safe state" if self.state == STATE_SAFE else "flush"
+            self._drop(expect)
             return expect
         attr_error = bool(addr_par_bytes) or bool(set(ctl_par_bytes) - FATAL_CTL_BYTES)
         if translated is None or attr_error:

@@ -1,6 +1,7 @@
 import random
 
 import cocotb
+from cocotb.triggers import ClockCycles
 
 from dv.env.env import X1Env, random_burst, random_strobes
 from dv.model import bridge as bm
@@ -145,6 +146,62 @@ async def window_miss(dut):
         env.error(f"DOM_FAILED_LO reads {failed_low:#x}, expected bit 5")
     await env.clear_failed_domains([5])
     env.write(awid=5, addr=0x3000, length=2)
+    await env.wait_all()
+    env.check_memory()
+    await env.finish()
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def window_change_with_writes_in_flight(dut):
+    env = X1Env(dut, seed=36, backpressure=0.2)
+    await env.start()
+    rng = random.Random(36)
+
+    # 48 one-line writes in flight, then a window change on the same port
+    for number in range(48):
+        env.write(awid=rng.randrange(8), addr=0x10_0000 + 64 * number, length=2)
+    await env.fabric.wait_for(lambda: int(dut.aw_count.value) >= 16, 2000, "writes in flight")
+    start = env.fabric.now()
+    await env.set_window(1, bm.Window(en=True, size_log2=16, base=0x800, target=0x900))
+    took = env.fabric.now() - start
+    dut._log.info("window change with writes in flight took %d cycles (limit 2000)", took)
+    if took > 2000:
+        env.error(f"window change took {took} cycles, the limit is 2,000")
+    env.write(awid=1, addr=0x80_0040, length=2)
+    await env.wait_all()
+    env.check_memory()
+    await env.finish()
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def flush_under_traffic_and_resume(dut):
+    env = X1Env(dut, seed=37)
+    await env.start()
+    rng = random.Random(37)
+    for _ in range(60):
+        if rng.random() < 0.6:
+            awid = rng.randrange(8)
+            shape = random_burst(rng, 0x20_0000 + 0x2000 * awid, 0x2000, bursts=(bm.INCR,))
+            env.write(awid=awid, **shape)
+        else:
+            env.read(arid=rng.randrange(8), **random_burst(rng, 0x30_0000, 0x4000))
+    await ClockCycles(dut.clk, 120)
+    took = await env.flush()
+    dut._log.info("flush under traffic reached the safe state in %d cycles (limit 4000)", took)
+    if took > 4000:
+        env.error(f"flush took {took} cycles, the limit is 4,000")
+
+    # The AXI side ends at the master's pace; new requests are refused without fabric traffic
+    await env.wait_all()
+    refused = env.write(awid=3, addr=0x40_0000, length=2)
+    env.read(arid=3, addr=0x40_0000, length=2)
+    assert refused.expect.resp == {bm.SLVERR}
+    await env.wait_all()
+    env.check_memory()
+    await env.check_failed_domains()
+    await env.resume()
+    env.write(awid=3, addr=0x40_1000, length=2)
+    env.read(arid=4, addr=0x40_2000, length=2)
     await env.wait_all()
     env.check_memory()
     await env.finish()
