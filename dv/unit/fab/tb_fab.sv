@@ -841,6 +841,23 @@ module tb_fab;
     fab_link_ack = 1'b1;
     step(40);
     if (!link_up) fail("link did not come back");
+    // link_en falling while the request waits for the acknowledge withdraws the request
+    since   = cycle;
+    link_en = 1'b0;
+    step(3);
+    fab_link_ack = 1'b0;
+    link_en = 1'b1;
+    step(4);
+    if (!fab_link_req || link_up) fail("request not waiting for the acknowledge");
+    link_en = 1'b0;
+    step(3);
+    if (fab_link_req) fail("request kept after link_en fell while waiting");
+    link_en = 1'b1;
+    step(4);
+    fab_link_ack = 1'b1;
+    step(40);
+    if (!link_up) fail("link did not come up after a withdrawn request");
+    if (count_faults(5, FC_LINK_LOST, since) != 0) fail("link lost on a withdrawn request");
   endtask
 
 

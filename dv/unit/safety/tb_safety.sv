@@ -384,6 +384,20 @@ module tb_safety;
     wack(20, 2, 30);
     wack(20, 5, 30);
     bresp(30);
+    // the last ack and its B in one cycle
+    wrline(11, 90, 50);
+    obs_wack = '{
+        valid: 1'b1,
+        ordered: 1'b0,
+        domain: 6'd11,
+        seq: 8'd90,
+        txn: 8'd50,
+        err: 1'b0
+    };
+    obs_b = '{valid: 1'b1, ordered: 1'b0, domain: '0, seq: '0, txn: 8'd50, err: 1'b0};
+    step();
+    obs_wack = '0;
+    obs_b = '0;
     expect_clean("in-order traffic");
     // a skipped sequence number
     wrline(3, 1, 13);
