@@ -125,6 +125,7 @@ module ckb_fe
   logic [BurstCntW-1:0] wbursts_q;
   ckb_fault_t b_fault, r_fault, r_fault_pend_q;
   logic [4:0] inj_fire;
+  logic inj_fire_q;
 
   // WINDOWS
   // Registered, so a change reaches the match one cycle later. A burst taken at the pins in the
@@ -354,7 +355,16 @@ module ckb_fe
     end
   end
 
-  assign inj_fire_o = |inj_fire;
+  // Registered to keep the handshake logic off the safety unit's input
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inj_fire_q <= 1'b0;
+    end else begin
+      inj_fire_q <= |inj_fire;
+    end
+  end
+
+  assign inj_fire_o = inj_fire_q;
 
   // OUTSTANDING WRITE BURSTS
   always_ff @(posedge clk_i or negedge rst_ni) begin

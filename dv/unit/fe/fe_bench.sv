@@ -171,8 +171,9 @@ module fe_bench
   int   w_beats = 0;
   logic hold_w = 0;
   int   accepts = 0;
-  int   pauses = 0;
-  int   ar_accepts = 0;
+  logic b_inj_pending = 0, r_inj_pending = 0;
+  int pauses = 0;
+  int ar_accepts = 0;
   logic aw_cur_answered, ar_cur_answered;
   int aw_answerable = 0, ar_answerable = 0, b_total = 0, rlast_total = 0;
 
@@ -303,11 +304,17 @@ module fe_bench
 
   always @(posedge clk) begin
     if (rst_n && b_valid && b_ready) begin
-      if (inj_fire && inj.point == INJ_B) b_flip_at = b_in_count;
+      if (b_inj_pending) begin
+        b_flip_at = b_in_count;
+        b_inj_pending = 0;
+      end
       b_in_count++;
     end
     if (rst_n && r_valid && r_ready) begin
-      if (inj_fire && inj.point == INJ_R) r_flip_at = r_in_count;
+      if (r_inj_pending) begin
+        r_flip_at = r_in_count;
+        r_inj_pending = 0;
+      end
       r_in_count++;
     end
   end
@@ -887,6 +894,8 @@ module fe_bench
   task automatic inject(input ckb_inj_point_e point, input int bit_idx);
     @(negedge clk);
     inj = '{armed: 1'b1, point: point, bit_idx: 9'(bit_idx)};
+    b_inj_pending = (point == INJ_B);
+    r_inj_pending = (point == INJ_R);
     fork
       begin
         do @(posedge clk); while (!inj_fire);
