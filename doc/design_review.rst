@@ -225,16 +225,16 @@ commit pipeline), and an unreached cover fails the run.
      - 2 lines, 2 trackers, ``RETRY_MAX`` 2, 2 merges, 2 CPU writes per line, 1 link drop
      - 1,278,837
      - 6,261,696
-     - 20 s
+     - 24 s
      - no error, every cover reached
    * - cycle
      - 2 lines, 2 trackers, 4 writes, ``RETRY_MAX`` 2, 2 acquire and 2 release credits
      - 687,040
      - 2,885,046
-     - 44 s
+     - 73 s
      - no error, every cover reached
 
-The runs took place on an 8-thread host. The models leave out the following, to stay inside the time
+The times are from one ``make model`` run on an 8-thread host and vary with its load. The models leave out the following, to stay inside the time
 limit or because another check covers it:
 
 - the read engine and read-once, error status on grants and write-acks, parity faults, flush and
