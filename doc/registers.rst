@@ -3,9 +3,12 @@ Registers
 
 The registers sit behind the APB4 slave port. Every register is 32 bits wide at a word-aligned byte
 offset in a 4 KiB space. The port never inserts a wait state: ``pready_o`` is high in every access
-phase once the bridge is out of reset, and low while it is in reset. Read data and ``pslverr_o`` are
-taken from registers that are loaded in the setup phase, so a read returns the value at the end of
-the setup phase. A write takes effect at the end of its access phase.
+phase once the bridge is out of reset, and low while it is in reset. The address is decoded in the
+setup phase, and ``prdata_o`` carries the register's value in the access phase. A write takes effect
+at the end of its access phase. A read that directly follows a write therefore sees the write, and
+also the outcome of a command that the write issued: the apply status in ``STATE`` after
+``CMD.apply``, the armed flag after an arm in ``INJ_CTRL``, and a cleared bit after a write to
+``FAULT_STATUS``.
 
 We use four access types:
 

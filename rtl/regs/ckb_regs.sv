@@ -153,15 +153,24 @@ module ckb_regs
   // DECODE
   logic        [RegAddrW-1:0] offset;
   logic                       upper_zero;
-  reg_sel_e                   sel;
-  logic                       sel_active;
-  logic        [PortIdxW-1:0] sel_port;
-  port_field_e                sel_field;
-  logic        [PortIdxW-1:0] sel_win;
+  reg_sel_e                   sel_d;
+  logic                       sel_active_d;
+  logic        [PortIdxW-1:0] sel_port_d;
+  port_field_e                sel_field_d;
+  logic        [PortIdxW-1:0] sel_win_d;
   logic                       sel_port_ok;
-  logic                       read_only;
-  logic                       read_err;
-  logic                       write_err;
+  logic                       read_only_d;
+  logic                       read_err_d;
+  logic                       write_err_d;
+
+  // The decode is taken in the setup phase and the access phase muxes live values, so a
+  // read sees the effect of a command written by the transfer just before it.
+  reg_sel_e                   sel_q;
+  logic                       sel_active_q;
+  logic        [PortIdxW-1:0] sel_port_q;
+  port_field_e                sel_field_q;
+  logic        [PortIdxW-1:0] sel_win_q;
+  logic                       write_err_q;
 
   assign offset = paddr_i[RegAddrW-1:0];
 
@@ -172,74 +181,74 @@ module ckb_regs
   end
 
   always_comb begin
-    sel = SEL_NONE;
-    sel_active = 1'b0;
-    sel_port = offset[7:6];
-    sel_field = FIELD_DMODE;
-    sel_win = '0;
+    sel_d = SEL_NONE;
+    sel_active_d = 1'b0;
+    sel_port_d = offset[7:6];
+    sel_field_d = FIELD_DMODE;
+    sel_win_d = '0;
     sel_port_ok = 1'b0;
 
     // Global registers
     unique case (offset)
-      RegId: sel = SEL_ID;
-      RegState: sel = SEL_STATE;
-      RegCmd: sel = SEL_CMD;
-      RegRetryMax: sel = SEL_RETRY_MAX;
-      RegFlushLimit: sel = SEL_FLUSH_LIMIT;
-      RegTimeout: sel = SEL_TIMEOUT;
-      RegTickDiv: sel = SEL_TICK_DIV;
-      RegFaultStatus: sel = SEL_FAULT_STATUS;
-      RegFaultPromote: sel = SEL_FAULT_PROMOTE;
-      RegFaultIrqEn: sel = SEL_FAULT_IRQ_EN;
-      RegFaultFirst: sel = SEL_FAULT_FIRST;
-      RegInjCtrl: sel = SEL_INJ_CTRL;
-      RegDomFailedLo: sel = SEL_DOM_FAILED_LO;
-      RegDomFailedHi: sel = SEL_DOM_FAILED_HI;
-      default: sel = SEL_NONE;
+      RegId: sel_d = SEL_ID;
+      RegState: sel_d = SEL_STATE;
+      RegCmd: sel_d = SEL_CMD;
+      RegRetryMax: sel_d = SEL_RETRY_MAX;
+      RegFlushLimit: sel_d = SEL_FLUSH_LIMIT;
+      RegTimeout: sel_d = SEL_TIMEOUT;
+      RegTickDiv: sel_d = SEL_TICK_DIV;
+      RegFaultStatus: sel_d = SEL_FAULT_STATUS;
+      RegFaultPromote: sel_d = SEL_FAULT_PROMOTE;
+      RegFaultIrqEn: sel_d = SEL_FAULT_IRQ_EN;
+      RegFaultFirst: sel_d = SEL_FAULT_FIRST;
+      RegInjCtrl: sel_d = SEL_INJ_CTRL;
+      RegDomFailedLo: sel_d = SEL_DOM_FAILED_LO;
+      RegDomFailedHi: sel_d = SEL_DOM_FAILED_HI;
+      default: sel_d = SEL_NONE;
     endcase
 
     // Per-port blocks
     if ((offset[11:8] == RegShadowBase[11:8]) || (offset[11:8] == RegActiveBase[11:8])) begin
-      sel_active = (offset[11:8] == RegActiveBase[11:8]);
+      sel_active_d = (offset[11:8] == RegActiveBase[11:8]);
       if (offset[5:0] == RegPortDmode[5:0]) begin
-        sel_field   = FIELD_DMODE;
+        sel_field_d = FIELD_DMODE;
         sel_port_ok = 1'b1;
       end
       if (offset[5:0] == RegPortQos[5:0]) begin
-        sel_field   = FIELD_QOS;
+        sel_field_d = FIELD_QOS;
         sel_port_ok = 1'b1;
       end
       for (int unsigned w = 0; w < NumWin; w++) begin
         if (offset[5:0] == 6'(RegPortWinBase + w * RegWinStride)) begin
-          sel_field = FIELD_WIN_BASE;
-          sel_win = PortIdxW'(w);
+          sel_field_d = FIELD_WIN_BASE;
+          sel_win_d   = PortIdxW'(w);
           sel_port_ok = 1'b1;
         end
         if (offset[5:0] == 6'(RegPortWinTarget + w * RegWinStride)) begin
-          sel_field = FIELD_WIN_TARGET;
-          sel_win = PortIdxW'(w);
+          sel_field_d = FIELD_WIN_TARGET;
+          sel_win_d   = PortIdxW'(w);
           sel_port_ok = 1'b1;
         end
         if (offset[5:0] == 6'(RegPortWinCfg + w * RegWinStride)) begin
-          sel_field = FIELD_WIN_CFG;
-          sel_win = PortIdxW'(w);
+          sel_field_d = FIELD_WIN_CFG;
+          sel_win_d   = PortIdxW'(w);
           sel_port_ok = 1'b1;
         end
       end
-      if (sel_port_ok && (32'(sel_port) < NumPorts)) begin
-        sel = SEL_PORT;
+      if (sel_port_ok && (32'(sel_port_d) < NumPorts)) begin
+        sel_d = SEL_PORT;
       end
     end
 
     if (!upper_zero) begin
-      sel = SEL_NONE;
+      sel_d = SEL_NONE;
     end
   end
 
-  assign read_only = (sel == SEL_ID) || (sel == SEL_STATE) || (sel == SEL_FAULT_FIRST) ||
-                     ((sel == SEL_PORT) && sel_active);
-  assign read_err = (sel == SEL_NONE);
-  assign write_err = (sel == SEL_NONE) || read_only;
+  assign read_only_d = (sel_d == SEL_ID) || (sel_d == SEL_STATE) || (sel_d == SEL_FAULT_FIRST) ||
+                     ((sel_d == SEL_PORT) && sel_active_d);
+  assign read_err_d = (sel_d == SEL_NONE);
+  assign write_err_d = (sel_d == SEL_NONE) || read_only_d;
 
   // REGISTERS
   ckb_port_cfg_t [NumPorts-1:0] shadow_d, shadow_q;
@@ -256,7 +265,6 @@ module ckb_regs
   logic [NumFaultCodes-1:0] fault_clr_d, fault_clr_q;
   logic [NumDom-1:0] dom_fail_clr_d, dom_fail_clr_q;
   logic pready_q;
-  logic [31:0] prdata_d, prdata_q;
   logic pslverr_d, pslverr_q;
 
   // READ MUX
@@ -269,9 +277,9 @@ module ckb_regs
     shadow_word = '0;
     active_word = '0;
     for (int unsigned p = 0; p < NumPorts; p++) begin
-      if (sel_port == PortIdxW'(p)) begin
-        shadow_word = field_word(shadow_q[p], sel_field, sel_win);
-        active_word = field_word(active_cfg_i[p], sel_field, sel_win);
+      if (sel_port_q == PortIdxW'(p)) begin
+        shadow_word = field_word(shadow_q[p], sel_field_q, sel_win_q);
+        active_word = field_word(active_cfg_i[p], sel_field_q, sel_win_q);
       end
     end
   end
@@ -280,7 +288,7 @@ module ckb_regs
 
   always_comb begin
     read_word = '0;
-    unique case (sel)
+    unique case (sel_q)
       SEL_ID: read_word = {IdMagic, 8'(NumPorts), IdVersion};
       SEL_STATE: begin
         read_word[1:0] = state_i;
@@ -304,28 +312,26 @@ module ckb_regs
       SEL_INJ_CTRL: read_word = {inj_armed_i, inj_word[30:0]};
       SEL_DOM_FAILED_LO: read_word = dom_failed_i[31:0];
       SEL_DOM_FAILED_HI: read_word = dom_failed_i[63:32];
-      SEL_PORT: read_word = sel_active ? active_word : shadow_word;
+      SEL_PORT: read_word = sel_active_q ? active_word : shadow_word;
       default: read_word = '0;
     endcase
   end
 
   // APB
-  // Read data and the error flag are loaded in every cycle with psel high. The access phase
-  // then drives them from flops, and a transfer that overlaps reset still completes.
+  // The decode and the error flag are loaded in every cycle with psel high, so a transfer
+  // that overlaps reset still completes.
   logic access;
   logic write_commit;
   logic [31:0] wmask;
 
   assign access = psel_i && penable_i && pready_q;
-  assign write_commit = access && pwrite_i && !write_err;
+  assign write_commit = access && pwrite_i && !write_err_q;
   assign wmask = strobe_mask(pstrb_i);
 
   always_comb begin
-    prdata_d  = prdata_q;
     pslverr_d = pslverr_q;
     if (psel_i) begin
-      prdata_d  = pwrite_i ? '0 : read_word;
-      pslverr_d = pwrite_i ? write_err : read_err;
+      pslverr_d = pwrite_i ? write_err_d : read_err_d;
     end
   end
 
@@ -335,7 +341,7 @@ module ckb_regs
   logic [31:0] write_old;
 
   always_comb begin
-    unique case (sel)
+    unique case (sel_q)
       SEL_RETRY_MAX: write_old = 32'(glb_q.retry_max);
       SEL_FLUSH_LIMIT: write_old = 32'(glb_q.flush_limit);
       SEL_TIMEOUT: write_old = 32'(glb_q.timeout_limit);
@@ -369,7 +375,7 @@ module ckb_regs
     cfg = shadow_q[0];
 
     if (write_commit) begin
-      unique case (sel)
+      unique case (sel_q)
         SEL_CMD: begin
           apply_d  = pstrb_i[0] && pwdata_i[0];
           flush_d  = pstrb_i[0] && pwdata_i[1];
@@ -391,9 +397,9 @@ module ckb_regs
         SEL_DOM_FAILED_HI: dom_fail_clr_d[63:32] = pwdata_i & wmask;
         SEL_PORT: begin
           for (int unsigned p = 0; p < NumPorts; p++) begin
-            if (sel_port == PortIdxW'(p)) begin
+            if (sel_port_q == PortIdxW'(p)) begin
               cfg = shadow_q[p];
-              unique case (sel_field)
+              unique case (sel_field_q)
                 // Reserved mode 3 is never stored
                 FIELD_DMODE: begin
                   if (merged[1:0] != 2'd3) begin
@@ -407,11 +413,11 @@ module ckb_regs
                   cfg.qos.wr_slot_cap = merged[22:16];
                   cfg.qos.rd_slot_cap = merged[30:24];
                 end
-                FIELD_WIN_BASE: cfg.win[sel_win].base = merged[WinBaseW-1:0];
-                FIELD_WIN_TARGET: cfg.win[sel_win].target = merged[WinBaseW-1:0];
+                FIELD_WIN_BASE: cfg.win[sel_win_q].base = merged[WinBaseW-1:0];
+                FIELD_WIN_TARGET: cfg.win[sel_win_q].target = merged[WinBaseW-1:0];
                 FIELD_WIN_CFG: begin
-                  cfg.win[sel_win].en = merged[0];
-                  cfg.win[sel_win].size_log2 = merged[13:8];
+                  cfg.win[sel_win_q].en = merged[0];
+                  cfg.win[sel_win_q].size_log2 = merged[13:8];
                 end
                 default: cfg = shadow_q[p];
               endcase
@@ -442,8 +448,13 @@ module ckb_regs
       fault_clr_q <= '0;
       dom_fail_clr_q <= '0;
       pready_q <= 1'b0;
-      prdata_q <= '0;
       pslverr_q <= 1'b0;
+      sel_q <= SEL_NONE;
+      sel_active_q <= 1'b0;
+      sel_port_q <= '0;
+      sel_field_q <= FIELD_DMODE;
+      sel_win_q <= '0;
+      write_err_q <= 1'b1;
     end else begin
       shadow_q <= shadow_d;
       written_q <= written_d;
@@ -459,14 +470,21 @@ module ckb_regs
       fault_clr_q <= fault_clr_d;
       dom_fail_clr_q <= dom_fail_clr_d;
       pready_q <= 1'b1;
-      prdata_q <= prdata_d;
       pslverr_q <= pslverr_d;
+      if (psel_i) begin
+        sel_q <= sel_d;
+        sel_active_q <= sel_active_d;
+        sel_port_q <= sel_port_d;
+        sel_field_q <= sel_field_d;
+        sel_win_q <= sel_win_d;
+        write_err_q <= write_err_d;
+      end
     end
   end
 
   // OUTPUTS
   assign pready_o = pready_q;
-  assign prdata_o = prdata_q;
+  assign prdata_o = read_word;
   assign pslverr_o = pslverr_q;
   assign shadow_cfg_o = shadow_q;
   assign shadow_written_o = written_q;

@@ -238,6 +238,11 @@ module regs_bench
     dom_clr_seen = '0;
   endfunction
 
+  // The safety unit registers the arm one cycle after the pulse
+  always @(posedge clk_i) begin
+    if (inj_arm) inj_armed <= 1'b1;
+  end
+
   // APB DRIVER
   task automatic apb(input logic write, input logic [11:0] addr, input logic [31:0] wdata,
                      input logic [3:0] strb, output logic [31:0] rdata, output logic err);
@@ -417,14 +422,14 @@ module regs_bench
     expect_true(dom_clr_seen == 64'h0000_0000_0000_0002, "DOM_FAILED_LO clears bit 1");
     dom_failed = '0;
 
-    // Injection arm
+    // Injection arm, seen by a read right after the write
     clear_pulses();
     write_reg(12'h030, 32'h8000_0A05);
+    check_read(12'h004, 32'h0000_0084, 1'b0, "STATE right after the arm");
     repeat (2) @(posedge clk_i);
     expect_true(inj_arm_pulses == 1, "INJ_CTRL bit 31 gives one arm pulse");
     expect_true((inj_point_seen == INJ_DATI) && (inj_bit_seen == 9'd10),
                 "injection point and bit held with the arm pulse");
-    inj_armed = 1'b1;
     check_read(12'h030, 32'h8000_0A05, 1'b0, "INJ_CTRL while armed");
     inj_armed = 1'b0;
     clear_pulses();
@@ -502,6 +507,7 @@ module regs_bench
                "active QOS before apply");
     clear_pulses();
     write_reg(12'h008, 32'h1);
+    check_read(12'h004, 32'h0000_0014, 1'b0, "STATE busy right after the apply");
     repeat (20) @(posedge clk_i);
     expect_true(apply_pulses == 1, "CMD apply gives one pulse");
     expect_true(flush_pulses == 0 && resume_pulses == 0, "CMD apply gives no other pulse");
