@@ -154,6 +154,7 @@ def random_strobes(rng, length, zero_probability=0.15, partial_probability=0.3):
 class WriteHandle:
     def __init__(self, expect, first_w, last_w, injected_w=None):
         self.expect = expect
+        self.model_resp = set(expect.resp)
         self.first_w = first_w
         self.last_w = last_w
         self.injected_w = injected_w
@@ -449,16 +450,18 @@ class X1Env:
                 handle.expect.note += " (flush)"
 
     async def check_failed_domains(self, clear=True):
-        """DOM_FAILED must hold exactly the ordered domains whose writes ended in error."""
-        expected = self.model.failed | self.error_domains
+        """DOM_FAILED holds every domain the model failed, and others only after an unpredicted error."""
+        must = set(self.model.failed)
+        may = must | self.error_domains
         seen = set()
         for offset, base in ((bm.REG_DOM_FAILED_LO, 0), (bm.REG_DOM_FAILED_HI, 32)):
             value = await self.reg_read(offset)
             seen |= {base + bit for bit in range(32) if (value >> bit) & 1}
-        if seen != expected:
-            self.error(f"DOM_FAILED holds domains {sorted(seen)}, expected {sorted(expected)}")
-        if clear and seen | expected:
-            await self.clear_failed_domains(sorted(seen | expected))
+        if not must <= seen <= may:
+            self.error(f"DOM_FAILED holds domains {sorted(seen)}, expected {sorted(must)}"
+                       f"{f' and possibly {sorted(may - must)}' if may != must else ''}")
+        if clear and seen | may:
+            await self.clear_failed_domains(sorted(seen | may))
 
     async def clear_fault_status(self):
         """Check FAULT_STATUS against the faults expected since the last clear, then clear it."""
@@ -727,7 +730,8 @@ class X1Env:
         if bresp not in expect.resp:
             self.error(f"BRESP {bm.RESP_NAMES[bresp]} for {expect.describe()}")
         _sample_bresp(bresp)
-        if bresp != bm.OKAY and expect.domain is not None:
+        # An error the model did not predict (flush, fabric error status) may have failed the domain.
+        if bresp == bm.SLVERR and expect.domain is not None and bm.SLVERR not in handle.model_resp:
             self.error_domains.add(expect.domain)
         if not expect.fatal:
             self.checkers.b_response(self.cycle, 0, bid, bresp)
