@@ -234,8 +234,8 @@ commit pipeline), and an unreached cover fails the run.
      - 73 s
      - no error, every cover reached
 
-The times are from one ``make model`` run on an 8-thread host and vary with its load. The models leave out the following, to stay inside the time
-limit or because another check covers it:
+The times are from one ``make model`` run on an 8-thread host and vary with its load. The models
+leave out the following, to stay inside the time limit or because another check covers it:
 
 - the read engine and read-once, error status on grants and write-acks, parity faults, flush and
   parked trackers (both models),
