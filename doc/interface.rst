@@ -337,7 +337,9 @@ at once, and commit stalls at that limit.
 
 At most one tracker requests or holds ownership of a line. A new line of a per-ID or per-port strict
 domain that matches the domain's tail tracker, before that tracker is selected for commit, is merged
-into it under the new mask. Any other new line that matches a busy tracker waits until that tracker
+into it under the new mask. No line is merged into a tracker that is being committed, is on its
+final attempt, or has answered PENDING, and the tracker being merged into is held out of commit
+selection in that cycle, so merged bytes are never lost. Any other new line that matches a busy tracker waits until that tracker
 has committed before it issues get-ownership. In relaxed mode this wait stalls only that line.
 
 A B response is sent when the burst's last entry has been seen and every written line of it is
@@ -570,7 +572,8 @@ deadlock avoidance), scaled to 64-byte lines.
   owner is stale. It is discarded and counted, and a stale write-line is acknowledged with error
   status.
 - H5. A get-ownership from the recorded owner waits for that owner's release-class message first. A
-  read-once never snoops its requester.
+  read-once never snoops its requester. The bridge relies on this when it requests a line again right
+  after its own release, because the new request can reach the home first.
 - H6. Snoops travel at higher priority than responses and may overtake a grant for the same line.
 - H7. Requests from one agent are applied in the order sent within each class, and a write-line from
   the owner is applied on arrival, so write-lines become visible in the order the bridge sends them.
@@ -597,12 +600,17 @@ answer never waits for a commit or a request credit.
    * - no tracker, or a tracker that does not own the line
      - PENDING
      - an outstanding get-ownership notes that it was snooped
-   * - owned by the head of its chain, not being merged into
+   * - owned by the head of its chain, also while being merged into
      - PENDING
      - the line commits with top priority as soon as credits allow
-   * - owned, waiting behind an older write or being merged into
+   * - owned, not the head, waiting behind an older write or being merged into
      - RETURNED
      - the tracker gives the line up, counts a retry and requests it again
+
+Only a tracker that requests or holds ownership of the line is matched, so a tracker that has
+already committed the line, or one that waits for an older tracker of the same line, never answers.
+A second snoop on a tracker whose get-ownership was already snooped answers PENDING again. The snoop
+is decided on the tracker's state after that cycle's grant.
 
 A tracker that answered PENDING always ends its ownership with a release-class message. A grant that
 arrives after its get-ownership was snooped is ended at once: the line commits if its tracker is the
