@@ -86,6 +86,7 @@ module ckb_wr_trk
   logic [NumTrk-1:0] give_up_q, give_up_d;
   logic [NumTrk-1:0] merging_q;
   logic [NumTrk-1:0] line_tail_q;
+  logic [NumTrk-1:0] dead_q;  // ends without a message
   logic [NumTrk-1:0] to_pend_q, to_pend_d;
   logic [NumTrk-1:0] to_done_q, to_done_d;
   logic [3:0] retry_q[NumTrk];
@@ -109,7 +110,8 @@ module ckb_wr_trk
     assign busy_o[t] = (state_q[t] != TRK_IDLE);
     assign info_o[t] = info_q[t];
     assign freed_o[t] = done_valid_i && done_end_i && (done_idx_i == TrkIdxW'(t));
-    assign holding[t] = (state_q[t] != TRK_IDLE) && (state_q[t] != TRK_WAIT);
+    assign holding[t] = (state_q[t] != TRK_IDLE) && (state_q[t] != TRK_WAIT) &&
+        (state_q[t] != TRK_DEAD) && !dead_q[t];
     assign req_vec[t] = (state_q[t] == TRK_REQ) && !fail_any[t] &&
         ((retry_q[t] < retry_max_i) || head_i[t]);
     assign rdy_write_o[t] = (state_q[t] == TRK_OWN) && !fail_any[t] && !give_up_q[t] &&
@@ -339,6 +341,7 @@ module ckb_wr_trk
         give_up_q[t] <= 1'b0;
         merging_q[t] <= 1'b0;
         line_tail_q[t] <= 1'b0;
+        dead_q[t] <= 1'b0;
         retry_q[t] <= '0;
         age_q[t] <= '0;
         to_pend_q[t] <= 1'b0;
@@ -346,6 +349,11 @@ module ckb_wr_trk
         wait_idx_q[t] <= '0;
       end else begin
         state_q[t] <= state_d[t];
+        if (state_d[t] == TRK_DEAD) begin
+          dead_q[t] <= 1'b1;
+        end else if (state_d[t] == TRK_IDLE) begin
+          dead_q[t] <= 1'b0;
+        end
         fail_q[t] <= fail_d[t];
         snoop_seen_q[t] <= snoop_seen_d[t];
         must_end_q[t] <= must_end_d[t];
@@ -436,6 +444,23 @@ module ckb_wr_trk
     end
   end
   `CKB_ASSERT(a_one_owner_per_line, !line_clash)
+
+  // every write completes after at most RETRY_MAX + 1 grants
+  logic [4:0] grants_q[NumTrk];
+  logic [NumTrk-1:0] grant_over;
+  for (genvar t = 0; t < NumTrk; t++) begin : g_grant_count
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        grants_q[t] <= '0;
+      end else if (alloc_valid_i && (alloc_idx_i == TrkIdxW'(t))) begin
+        grants_q[t] <= '0;
+      end else if (grant_valid_i && (grant_idx_i == TrkIdxW'(t)) && (state_q[t] == TRK_ACQ)) begin
+        grants_q[t] <= grants_q[t] + 1'b1;
+      end
+    end
+    assign grant_over[t] = (grants_q[t] > ({1'b0, retry_max_i} + 5'd1));
+  end
+  `CKB_ASSERT(a_retry_bound, grant_over == '0)
 `endif
 
   // verilator lint_on SYNCASYNCNET

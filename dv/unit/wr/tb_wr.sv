@@ -38,6 +38,29 @@ module tb_wr;
   int dat_pool;
   int crd_loop;
   ckb_dmode_e dmode;
+  int grant_err_pct;
+  int wack_err_pct;
+  int inject_count;
+  int flush_at;  // cycle of the flush request, or 0
+  int force_after;  // cycles from the flush request to the forced end, or 0
+  int stall_grants;  // the home sends no grant from the flush on for this long
+  int linkdown_at;  // cycle the link drops, or 0
+  int linkdown_len;
+  int slow_grant_at;  // get-ownership number whose grant is held back, or -1
+  int slow_wack_at;
+  int tick_period;
+  int proto_test;
+  int tail_drop_pct;
+  int retry_value;
+  int allowed_faults;  // fault codes this test may raise
+  int required_faults;  // fault codes this test must raise
+  int fault_seen[32];
+  bit flushing;
+  bit link_down;
+  int flush_started;
+  int flush_done_at;
+  int getown_count;
+  int obs_count;
 
   // DUT PORTS
   logic clk;
@@ -174,9 +197,10 @@ module tb_wr;
 
   typedef struct {
     int id;
+    int dom;
     ckb_resp_e resp;
     int entries[$];
-    bit complete;  // every entry handed to the engine
+    bit exposed;  // a failure or flush may end its writes unwritten
   } burst_t;
 
   entry_t ents[int];
@@ -185,6 +209,9 @@ module tb_wr;
   int b_expect[64][$];  // bursts per ID in AW order
   int tag_owner[256];  // entry holding each data tag, or -1
   int num_entries;
+  int bursts_made;
+  int failed_bursts;
+  bit dom_hold[NumDom];
   int bursts_done;
   int writes_seen;
   int merged_seen;
@@ -242,12 +269,25 @@ module tb_wr;
     for (int burst = 0; burst < num_bursts; burst++) begin
       int id;
       int lines;
+      bit tail_drop;
       logic [LineAddrW-1:0] line;
       burst_t binfo;
+      if (flushing) break;
+      // software keeps a failed domain quiet until it has cleared it
       id = $urandom_range(num_ids - 1);
+      while ((dmode != DMODE_RELAXED) && (dom_failed[dom_of(
+          id
+      )] || dom_hold[dom_of(
+          id
+      )])) begin
+        @(posedge clk);
+        id = $urandom_range(num_ids - 1);
+      end
+      bursts_made++;
       binfo.id = id;
+      binfo.dom = dom_of(id);
       binfo.resp = AXI_RESP_OKAY;
-      binfo.complete = 1'b0;
+      binfo.exposed = 1'b0;
       b_expect[id].push_back(burst);
       if (chance(drop_pct)) begin
         ckb_wline_t w;
@@ -255,6 +295,7 @@ module tb_wr;
         w = make_line(entry, burst, id, '0, WL_DROP, 1'b1, 1'b1);
         w.resp = chance(50) ? AXI_RESP_DECERR : AXI_RESP_SLVERR;
         binfo.resp = w.resp;
+        if (dmode != DMODE_RELAXED) dom_hold[dom_of(id)] = 1'b1;
         ents[entry] = '{burst, id, dom_of(id), (dmode != DMODE_RELAXED), 1'b0, '0, '0, 1'b0, 1'b0};
         binfo.entries.push_back(entry);
         bursts[burst] = binfo;
@@ -262,6 +303,11 @@ module tb_wr;
         continue;
       end
       lines = $urandom_range(1, lines_max);
+      tail_drop = chance(tail_drop_pct);
+      if (tail_drop) begin
+        binfo.resp = AXI_RESP_SLVERR;
+        if (dmode != DMODE_RELAXED) dom_hold[dom_of(id)] = 1'b1;
+      end
       if (chance(merge_pct) && (last_line_of_id[id] >= 0)) begin
         line = LineAddrW'(last_line_of_id[id]);
       end else if (line_pool == NumLines) begin
@@ -274,11 +320,13 @@ module tb_wr;
       for (int k = 0; k < lines; k++) begin
         ckb_wline_t w;
         ckb_wline_kind_e kind;
-        kind  = chance(null_pct) ? WL_NULL : WL_WRITE;
+        kind = chance(null_pct) ? WL_NULL : WL_WRITE;
+        if (tail_drop && (k == lines - 1)) kind = WL_DROP;
         entry = num_entries++;
         // a data tag may be reused only once its earlier line is visible
         while (tag_owner[entry%256] >= 0) @(posedge clk);
         w = make_line(entry, burst, id, line, kind, (k == 0), (k == lines - 1));
+        if (kind == WL_DROP) w.resp = AXI_RESP_SLVERR;
         ents[entry] = '{
             burst,
             id,
@@ -311,7 +359,6 @@ module tb_wr;
     end else begin
       if (wline_valid && wline_ready) begin
         wline_valid <= 1'b0;
-        if (wline.last) bursts[ents_burst_of_last(wline)].complete = 1'b1;
       end
       if ((!wline_valid || wline_ready) && (entry_fifo.size() != 0) && chance(valid_pct)) begin
         wline <= entry_fifo.pop_front();
@@ -320,11 +367,6 @@ module tb_wr;
     end
   end
 
-  // burst of the entry at the pins: the oldest burst not yet complete
-  int next_complete;
-  function automatic int ents_burst_of_last(ckb_wline_t w);
-    return next_complete++;
-  endfunction
 
   // HOME NODE
   typedef enum int {
@@ -379,6 +421,57 @@ module tb_wr;
   int dat_return_q[$];
   logic [7:0] memory[NumLines][LineBytes];
   int snoop_tag;
+
+  // bursts that may now end with SLVERR
+  task automatic expose_all();
+    for (int i = 0; i < 64; i++) begin
+      for (int k = 0; k < b_expect[i].size(); k++) bursts[b_expect[i][k]].exposed = 1'b1;
+    end
+  endtask
+
+  task automatic expose_line(int line);
+    for (int d = 0; d < NumDom; d++) begin
+      for (int k = 0; k < dom_pend[d].size(); k++) begin
+        if (int'(ents[dom_pend[d][k]].line) == line)
+          bursts[ents[dom_pend[d][k]].burst].exposed = 1'b1;
+      end
+    end
+  endtask
+
+  function automatic bit dom_busy(int d);
+    for (int i = 0; i < 64; i++) begin
+      for (int k = 0; k < b_expect[i].size(); k++) begin
+        if (bursts[b_expect[i][k]].dom == d) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // the home forgets the bridge when the link drops
+  task automatic home_link_down();
+    for (int line = 0; line < NumLines; line++) begin
+      if (owner[line] == OWN_BRIDGE) owner[line] = OWN_NONE;
+      if (snoop_out[line]) begin
+        snoop_out[line] = 1'b0;
+        snoop_wait_rel[line] = 1'b0;
+        owner[line] = OWN_CPU;
+        cpu_until[line] = now + 4;
+      end
+    end
+    getown_q.delete();
+    rsp_q.delete();
+    wl_q.delete();
+    beat_data_q.delete();
+    dat_txn_q.delete();
+    beat0_held = 1'b0;
+    snp_send_q.delete();
+    snp_rec_q.delete();
+    rel_return_q.delete();
+    dat_return_q.delete();
+    rel_credit = 0;
+    dat_credit = 0;
+    expose_all();
+  endtask
 
   // check a write-line against the records, make its entries visible and return them
   task automatic apply_wline(ckb_flit_t f, logic [LineW-1:0] data, output int covered[$]);
@@ -492,7 +585,7 @@ module tb_wr;
       dat_crd <= '0;
     end else begin
       // GET-OWNERSHIP
-      if (acq_valid && acq_ready) begin
+      if (acq_valid && acq_ready && !link_down) begin
         getown_t g;
         if (acq_flit.op != OP_GET_OWN) fail("acquire channel carries another op");
         if (acq_apar != odd_par_addr(acq_flit.addr)) fail("get-ownership address parity");
@@ -500,7 +593,7 @@ module tb_wr;
         g.txn  = acq_flit.txn;
         getown_q.push_back(g);
       end
-      acq_ready <= chance(acq_ready_pct);
+      acq_ready <= chance(acq_ready_pct) && !link_down;
 
       // serve get-ownerships line by line in arrival order
       for (int k = 0; k < getown_q.size(); k++) begin
@@ -509,13 +602,19 @@ module tb_wr;
         line  = int'(getown_q[k].line);
         older = 1'b0;
         for (int j = 0; j < k; j++) if (int'(getown_q[j].line) == line) older = 1'b1;
+        if (flushing && (int'(now) < flush_started + stall_grants)) break;
         if (!older && (owner[line] == OWN_NONE) && !snoop_out[line]) begin
           rsp_t r;
           owner[line] = OWN_BRIDGE;
           r.due = now + $urandom_range(grant_lat_min, grant_lat_max);
+          if (getown_count++ == slow_grant_at) r.due = now + 400;
           r.flit = '0;
           r.flit.op = OP_GRANT;
-          r.flit.txn = getown_q[k].txn;
+          if (chance(grant_err_pct)) begin
+            r.flit.err = 1'b1;
+            expose_line(line);
+          end
+          r.flit.txn  = getown_q[k].txn;
           r.flit.addr = {getown_q[k].line, 6'd0};
           rsp_q.push_back(r);
           getown_q.delete(k);
@@ -524,7 +623,7 @@ module tb_wr;
       end
 
       // RELEASE CLASS
-      if (rel_valid && rel_ready) begin
+      if (rel_valid && rel_ready && !link_down) begin
         int line;
         rel_credit--;
         rel_return_q.push_back(now + crd_loop);
@@ -543,10 +642,10 @@ module tb_wr;
           fail("release channel carries another op");
         end
       end
-      rel_ready <= chance(rel_ready_pct) && (rel_credit > 1);
+      rel_ready <= chance(rel_ready_pct) && (rel_credit > 1) && !link_down;
 
       // DATA OUT
-      if (dato_valid && dato_ready) begin
+      if (dato_valid && dato_ready && !link_down) begin
         dat_credit--;
         dat_return_q.push_back(now + crd_loop);
         for (int i = 0; i < HalfBytes; i++) begin
@@ -565,7 +664,7 @@ module tb_wr;
           beat0_held = 1'b0;
         end
       end
-      dato_ready <= chance(dat_ready_pct) && (dat_credit > 1);
+      dato_ready <= chance(dat_ready_pct) && (dat_credit > 1) && !link_down;
 
       // pair write-lines with their data in order
       if ((wl_q.size() != 0) && (beat_data_q.size() != 0)) begin
@@ -594,6 +693,12 @@ module tb_wr;
         r.flit.domain = w.flit.domain;
         r.flit.seq = w.flit.seq;
         r.flit.mask = LineBytes'(wack_count);  // testbench bookkeeping only
+        if (wack_count == slow_wack_at) r.due = now + 400;
+        last_wack_due = r.due;
+        if (chance(wack_err_pct)) begin
+          r.flit.err = 1'b1;
+          foreach (covered[k]) bursts[ents[covered[k]].burst].exposed = 1'b1;
+        end
         foreach (covered[k]) wack_cover[wack_count].push_back(covered[k]);
         wack_count++;
         rsp_q.push_back(r);
@@ -601,7 +706,7 @@ module tb_wr;
 
       // RESPONSES, at most one a cycle
       rsp_valid <= 1'b0;
-      for (int k = 0; k < rsp_q.size(); k++) begin
+      for (int k = 0; k < rsp_q.size() && !link_down; k++) begin
         if (rsp_q[k].due <= int'(now)) begin
           rsp_valid <= 1'b1;
           rsp_flit  <= rsp_q[k].flit;
@@ -647,7 +752,8 @@ module tb_wr;
         snp_rec_q.push_back(rec);
         snp_valid <= 1'b0;
       end
-      if ((!snp_valid || snp_ready) && (snp_send_q.size() != 0)) begin
+      if (link_down) snp_valid <= 1'b0;
+      else if ((!snp_valid || snp_ready) && (snp_send_q.size() != 0)) begin
         snp_flit  <= snp_send_q.pop_front();
         snp_valid <= 1'b1;
       end
@@ -661,7 +767,7 @@ module tb_wr;
           fail($sformatf("snoop response after %0d cycles", int'(now) - snp_rec_q[0].sent));
         end
       end
-      if (srsp_valid && srsp_ready) begin
+      if (srsp_valid && srsp_ready && !link_down) begin
         int line;
         snp_rec_t rec;
         rec = snp_rec_q.pop_front();
@@ -683,7 +789,7 @@ module tb_wr;
           cpu_until[line] = now + $urandom_range(2, 12);
         end
       end
-      srsp_ready <= chance(srsp_ready_pct);
+      srsp_ready <= chance(srsp_ready_pct) && !link_down;
 
       // CREDITS
       while ((rel_return_q.size() != 0) && (rel_return_q[0] <= int'(now))) begin
@@ -722,7 +828,9 @@ module tb_wr;
           fail($sformatf("B for ID %0d with no burst outstanding", id));
         end else begin
           burst = b_expect[id].pop_front();
-          if (b_resp[0] != bursts[burst].resp) begin
+          if ((b_resp[0] != bursts[burst].resp) &&
+              !(bursts[burst].exposed && (bursts[burst].resp == AXI_RESP_OKAY) &&
+                (b_resp[0] == AXI_RESP_SLVERR))) begin
             fail($sformatf(
                  "burst %0d ID %0d: B %s, expected %s",
                  burst,
@@ -734,10 +842,23 @@ module tb_wr;
           for (int k = 0; k < bursts[burst].entries.size(); k++) begin
             int e;
             e = bursts[burst].entries[k];
-            if (ents[e].is_write && !ents[e].acked) begin
-              fail($sformatf("burst %0d: B before write %0d is acknowledged", burst, e));
+            if (b_resp[0] == AXI_RESP_OKAY) begin
+              if (ents[e].is_write && !ents[e].acked) begin
+                fail($sformatf("burst %0d: B before write %0d is acknowledged", burst, e));
+              end
+            end else if (ents[e].is_write && !ents[e].visible) begin
+              // an unwritten line of a failed burst never becomes visible
+              tag_owner[e%256] = -1;
+              for (int j = 0; j < dom_pend[ents[e].dom].size(); j++) begin
+                if (dom_pend[ents[e].dom][j] == e) begin
+                  dom_pend[ents[e].dom].delete(j);
+                  break;
+                end
+              end
             end
           end
+          if ((b_resp[0] != bursts[burst].resp) && (bursts[burst].resp == AXI_RESP_OKAY))
+            failed_bursts++;
           bursts_done++;
         end
       end
@@ -748,9 +869,79 @@ module tb_wr;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int i = 0; i < 4; i++) begin
-        if (fault[i].valid)
-          fail($sformatf("unexpected fault %s index %0d", fault[i].code.name(), fault[i].index));
+        if (fault[i].valid) begin
+          fault_seen[fault[i].code]++;
+          if (!allowed_faults[fault[i].code]) begin
+            fail($sformatf("unexpected fault %s index %0d", fault[i].code.name(), fault[i].index));
+          end
+        end
       end
+    end
+  end
+
+  // CONTROL: FLUSH, LINK, INJECTION, TICKS AND FAILED DOMAINS
+  int injections_left;
+  int inject_next;
+  int link_down_until;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      tick <= (tick_period != 0) && ((now % tick_period) == 0);
+      if ((flush_at != 0) && (int'(now) == flush_at)) begin
+        flushing = 1'b1;
+        flush_started = now;
+        flush <= 1'b1;
+        expose_all();
+      end
+      if ((flush_at != 0) && (force_after != 0) && (int'(now) == flush_at + force_after)) begin
+        flush_force <= 1'b1;
+      end
+      if (flushing && flush_done && (flush_done_at < 0)) begin
+        flush_done_at = now;
+        if (force_after == 0) begin
+          for (int line = 0; line < NumLines; line++) begin
+            if (owner[line] == OWN_BRIDGE)
+              fail($sformatf("line %0h still owned after the flush", line));
+          end
+        end
+      end
+      if ((linkdown_at != 0) && (int'(now) == linkdown_at)) begin
+        link_down = 1'b1;
+        link_up <= 1'b0;
+        link_down_until = now + linkdown_len;
+        home_link_down();
+      end
+      if (link_down && (int'(now) == link_down_until)) begin
+        link_down = 1'b0;
+        link_up <= 1'b1;
+        rel_credit = rel_pool;
+        dat_credit = dat_pool;
+      end
+      // one-shot flips of a buffer row
+      if (inj.armed && inj_fire) begin
+        inj <= '0;
+        expose_all();
+      end else if (!inj.armed && (injections_left > 0) && (int'(now) >= inject_next)) begin
+        injections_left--;
+        inject_next = now + $urandom_range(100, 600);
+        inj.armed   <= 1'b1;
+        inj.point   <= INJ_WBUF;
+        inj.bit_idx <= 9'($urandom_range(BufRowW - 1));
+      end
+      // failed domains: the burst may end SLVERR, and software clears the bit once it is quiet
+      dom_fail_clr <= '0;
+      for (int i = 0; i < 64; i++) begin
+        for (int k = 0; k < b_expect[i].size(); k++) begin
+          if (dom_failed[bursts[b_expect[i][k]].dom]) bursts[b_expect[i][k]].exposed = 1'b1;
+        end
+      end
+      for (int d = 0; d < NumDom; d++) begin
+        if ((dom_failed[d] || dom_hold[d]) && !dom_busy(d)) begin
+          dom_fail_clr[d] <= 1'b1;
+          dom_hold[d] = 1'b0;
+        end
+      end
+      if (obs_b.valid) obs_count++;
     end
   end
 
@@ -781,6 +972,22 @@ module tb_wr;
     dat_pool = 64;
     crd_loop = 20;
     dmode = DMODE_PER_ID;
+    grant_err_pct = 0;
+    wack_err_pct = 0;
+    inject_count = 0;
+    flush_at = 0;
+    force_after = 0;
+    stall_grants = 0;
+    linkdown_at = 0;
+    linkdown_len = 0;
+    slow_grant_at = -1;
+    slow_wack_at = -1;
+    tick_period = 0;
+    proto_test = 0;
+    tail_drop_pct = 0;
+    retry_value = 4;
+    allowed_faults = 0;
+    required_faults = 0;
     case (test_name)
       "main":  ;
       "snoop": begin
@@ -833,6 +1040,63 @@ module tb_wr;
         dat_ready_pct = 100;
         crd_loop = 60;
       end
+      "retry": begin
+        // few retries and many snoops, so the final get-ownership waits for the head
+        retry_value = 1;
+        snoop_pct = 60;
+        num_ids = 2;
+        merge_pct = 40;
+      end
+      "retry0": begin
+        retry_value = 0;
+        snoop_pct   = 40;
+      end
+      "drop": begin
+        drop_pct = 3;
+        tail_drop_pct = 3;
+        snoop_pct = 10;
+      end
+      "faults": begin
+        grant_err_pct = 3;
+        wack_err_pct = 3;
+        inject_count = 6;
+        snoop_pct = 10;
+        allowed_faults = (1 << FC_GRANT_ERR) | (1 << FC_WACK_ERR) | (1 << FC_WBUF_PAR);
+        required_faults = allowed_faults;
+      end
+      "flush": begin
+        flush_at   = 3000;
+        snoop_pct  = 20;
+        num_bursts = 2000;
+      end
+      "force": begin
+        flush_at = 3000;
+        force_after = 300;
+        stall_grants = 1200;
+        snoop_pct = 10;
+        num_bursts = 2000;
+      end
+      "linkdown": begin
+        linkdown_at = 2500;
+        linkdown_len = 60;
+        snoop_pct = 20;
+        num_bursts = 800;
+        allowed_faults = (1 << FC_LINK_LOST);
+        required_faults = allowed_faults;
+      end
+      "timeout": begin
+        tick_period = 10;
+        slow_grant_at = 30;
+        slow_wack_at = 60;
+        allowed_faults = (1 << FC_TO_GRANT) | (1 << FC_TO_WACK);
+        required_faults = allowed_faults;
+      end
+      "proto": begin
+        proto_test = 1;
+        num_bursts = 100;
+        allowed_faults = (1 << FC_PROTO);
+        required_faults = allowed_faults;
+      end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
   endtask
@@ -848,9 +1112,12 @@ module tb_wr;
     flush_force = 1'b0;
     dom_fail_clr = '0;
     tick = 1'b0;
-    timeout_limit = 8'd0;
     inj = '0;
-    retry_max = 4'd4;
+    retry_max = 4'(retry_value);
+    timeout_limit = (tick_period != 0) ? 8'd12 : 8'd0;
+    flush_done_at = -1;
+    injections_left = inject_count;
+    inject_next = 500;
     dmode_vec = {NumPorts{dmode}};
     rel_credit = rel_pool;
     dat_credit = dat_pool;
@@ -865,26 +1132,60 @@ module tb_wr;
     rst_n = 1'b1;
     repeat (3) @(posedge clk);
     link_up = 1'b1;
+    if (proto_test != 0) begin
+      // responses that no tracker or slot waits for
+      rsp_t r;
+      repeat (2) @(posedge clk);
+      r.due = now;
+      r.flit = '0;
+      r.flit.op = OP_GRANT;
+      r.flit.txn = 8'd1;
+      rsp_q.push_back(r);
+      r.flit.op  = OP_WR_ACK;
+      r.flit.txn = 8'd5;
+      rsp_q.push_back(r);
+      repeat (10) @(posedge clk);
+    end
     gen_bursts();
     fork
       begin
-        wait (bursts_done == num_bursts);
-        repeat (50) @(posedge clk);
+        wait (bursts_done == bursts_made);
+        repeat (200) @(posedge clk);
+        if (stall_grants != 0) wait (int'(now) > flush_started + stall_grants + 300);
       end
       begin
         repeat (200 * num_bursts + 20000) @(posedge clk);
-        fail($sformatf("time-out with %0d of %0d bursts answered", bursts_done, num_bursts));
+        fail($sformatf("time-out with %0d of %0d bursts answered", bursts_done, bursts_made));
       end
     join_any
     disable fork;
     if (!flush_done) fail("engine not idle at the end");
+    for (int line = 0; line < NumLines; line++) begin
+      if (owner[line] == OWN_BRIDGE) fail($sformatf("line %0h still owned at the end", line));
+    end
+    if (obs_count != bursts_done)
+      fail($sformatf("%0d B observations for %0d B", obs_count, bursts_done));
+    if (flush_at != 0) begin
+      if (flush_done_at < 0) fail("flush never completed");
+      else if (flush_done_at - flush_started > 4000)
+        fail($sformatf("flush took %0d cycles", flush_done_at - flush_started));
+      else $display("wr %s: flush done after %0d cycles", test_name, flush_done_at - flush_started);
+    end
+    for (int c = 0; c < 32; c++) begin
+      if (required_faults[c] && (fault_seen[c] == 0))
+        fail($sformatf("fault code %0d never raised", c));
+      if (fault_seen[c] != 0)
+        $display("wr %s: fault code %0d raised %0d times", test_name, c, fault_seen[c]);
+    end
     if (port_idle != '1) fail("burst slots still busy at the end");
     for (int d = 0; d < NumDom; d++) begin
       if (dom_pend[d].size() != 0)
         fail($sformatf("domain %0d has %0d writes never visible", d, dom_pend[d].size()));
     end
-    $display("wr %s: bursts %0d, write-lines %0d, merged %0d, snoops %0d, returned %0d", test_name,
-             bursts_done, writes_seen, merged_seen, snoops_sent, returned_seen);
+    $display(
+        "wr %s: bursts %0d (%0d failed), write-lines %0d, merged %0d, snoops %0d, returned %0d",
+        test_name, bursts_done, failed_bursts, writes_seen, merged_seen, snoops_sent,
+        returned_seen);
     if (test_name == "perf") begin
       real rate;
       rate = real'(writes_seen) / real'(perf_last - perf_first + 1);
