@@ -467,3 +467,66 @@ async def random_coherent_soak(dut):
     env.log.info("home stats %s, stale %d", env.home.stats, env.home.stale)
     env.check_memory()
     await env.finish()
+
+
+async def forced_end_after_egress_flip(dut, seed, point, channel, code):
+    """An injected flip in an outbound header leaves with bad parity and forces an end."""
+    env = X1Env(dut, seed=seed, backpressure=0, gaps=0)
+    await env.start()
+    flits = FlitLog(env)
+    cpu = env.add_cpu(8)
+    line = 0x4B_0000
+    for number in range(4):
+        env.write(awid=number, addr=0x4B_1000 + 0x40 * number, length=2)
+    await env.wait_all()
+
+    # Bit 8 is bit 0 of the txn byte, so the flip lands in a header byte
+    env.fabric.expect_bad_parity(channel, 1)
+    await env.reg_write(bm.REG_INJ_CTRL, (1 << 31) | (8 << 8) | point)
+    handles = [env.write(awid=9, addr=line, length=2)]
+    if channel == "srsp":
+        def steal(cycle, seen_channel, what):
+            if seen_channel == "req" and what.op == OP_GET_OWN and what.line == line:
+                cpu.write(line + 8, b"\x66" * 8)
+        env.fabric.link.on_flit.append(steal)
+    for number in range(4):
+        handles.append(env.write(awid=10 + number, addr=0x4B_2000 + 0x40 * number, length=2))
+    for handle in handles:
+        handle.expect.resp = {bm.OKAY, bm.SLVERR}
+        handle.expect.lines = []
+    await env.fabric.wait_for(lambda: env.fabric.link.bad_parity_allowed[channel] == 0, 5000,
+                              f"the flipped {channel} flit")
+    flipped = [cycle for cycle, seen, _ in flits.flits if seen == channel][-1]
+    env.log.info("flipped %s flit on the pins in cycle %d", channel, flipped)
+    env.expect_fault(code, flipped)
+    env.allowed_faults.update({19, 20, 21, 23})
+    env.fatal_expected = True
+    env.checkers.allow_stale = True
+    env.checkers.strict_seq = False
+    await env.wait_state(bm.STATE_SAFE, timeout_cycles=6000)
+    await env.fabric.wait_for(lambda: env.fabric.link.counts["link_down"] > 0, 6000,
+                              "the bridge cycling its link request")
+    await env.fabric.link_up(timeout_cycles=2000)
+    await env.wait_all(timeout_cycles=6000)
+    await env.fabric.wait_for(cpu.idle, 2000, "the CPU request")
+    if env.home.owned_lines(0) or env.home.pending(0)["snoops"]:
+        env.error("bridge still owns lines or owes snoop-responses after its link came back")
+    state = await env.reg_read(bm.REG_STATE)
+    if not (state >> 3) & 1:
+        env.error(f"STATE {state:#x} does not show a forced end")
+    await env.reset()
+    env.status_base = len(env.expected_faults)
+    env.fatal_expected = False
+    env.write(awid=3, addr=0x4B_3000, length=2)
+    await env.wait_all()
+    await env.finish(check_status=False)
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def req_egress_parity_forces_an_end(dut):
+    await forced_end_after_egress_flip(dut, 82, 6, "req", 12)
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def srsp_egress_parity_forces_an_end(dut):
+    await forced_end_after_egress_flip(dut, 83, 8, "srsp", 15)
