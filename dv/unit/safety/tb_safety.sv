@@ -446,6 +446,212 @@ module tb_safety;
     expect_clean("after injection");
   endtask
 
+  // Random write-lines, write-acks and B responses over eight domains, mostly legal, with
+  // planted skips, swapped acks and early B responses. The expected FC_WDOG events come from
+  // the watchdog rules kept here, and are compared with the events at the fault pins in order.
+  int m_started[64];
+  int m_commit[64];
+  int m_ack[64];
+  int m_slot_cnt[96];
+  int exp_wdog[$];
+  int got_wdog[$];
+  int got_cyc[$];
+  int exp_cyc[$];
+  logic wdog_watch = 1'b0;
+
+  always @(posedge clk) begin
+    if (wdog_watch && fault_event && fault_code == FC_WDOG) begin
+      got_wdog.push_back(int'(first.index));
+      got_cyc.push_back(cycle);
+    end
+  end
+
+  task automatic test_watchdog_random(input int cycles);
+    typedef struct {
+      int seq;
+      int slot;
+    } line_t;
+    line_t sent[8][$];  // write-lines of a domain awaiting their ack, in send order
+    int next_seq[8];
+    int burst_slot[8];
+    int burst_lines[8];
+    int slot_open[96];  // lines of the burst still to be acknowledged, or -1 when idle
+    int closed[$];  // slots whose last line has been sent
+    int planted = 0;
+    for (int d = 0; d < 8; d++) begin
+      next_seq[d] = $urandom_range(0, 255);
+      burst_slot[d] = 60 + 4 * d;
+      burst_lines[d] = 0;
+    end
+    for (int i = 0; i < 96; i++) slot_open[i] = -1;
+    for (int i = 0; i < 64; i++) begin
+      m_started[i] = 0;
+      m_commit[i] = 0;
+      m_ack[i] = 0;
+    end
+    for (int i = 0; i < 96; i++) m_slot_cnt[i] = 0;
+    // the domains and slots used here start clean in the watchdog
+    // an unordered write-line takes a domain out of the ordered checks until its next start
+    for (int d = 0; d < 8; d++) begin
+      wrline(d, 0, 0, 1'b0);
+    end
+    bresp(0);
+    for (int i = 60; i < 92; i++) bresp(i);
+    clear_all();
+    exp_wdog.delete();
+    got_wdog.delete();
+    wdog_watch = 1'b1;
+    for (int c = 0; c < cycles; c++) begin
+      int wl_dom = -1;
+      int wa_dom = -1;
+      int b_slot = -1;
+      int wl_seq, wl_slot, wa_seq, wa_slot;
+      logic viol_wl, viol_wa, viol_b;
+      // pick the events of this cycle
+      if ($urandom_range(0, 99) < 45) wl_dom = $urandom_range(0, 7);
+      if ($urandom_range(0, 99) < 45) begin
+        int d = $urandom_range(0, 7);
+        if (sent[d].size() > 0 && d != wl_dom) wa_dom = d;
+      end
+      if (closed.size() > 0 && $urandom_range(0, 99) < 30) begin
+        int k = $urandom_range(0, closed.size() - 1);
+        if (slot_open[closed[k]] == 0 || $urandom_range(0, 99) < 3) begin
+          b_slot = closed[k];
+          closed.delete(k);
+        end
+      end
+      if (wl_dom >= 0) begin
+        if (burst_lines[wl_dom] == 0) begin
+          // open a new burst on the next free slot of this domain
+          for (int k = 0; k < 4; k++) begin
+            int cand = 60 + 4 * wl_dom + k;
+            if (slot_open[cand] < 0 && cand != b_slot) begin
+              burst_slot[wl_dom] = cand;
+              slot_open[cand] = 0;
+              burst_lines[wl_dom] = $urandom_range(1, 4);
+              break;
+            end
+          end
+        end
+        if (burst_lines[wl_dom] == 0) wl_dom = -1;
+      end
+      if (wl_dom >= 0) begin
+        wl_seq = next_seq[wl_dom];
+        if ($urandom_range(0, 99) < 2) begin
+          wl_seq = (wl_seq + 1) % 256;
+          planted++;
+        end
+        next_seq[wl_dom] = (wl_seq + 1) % 256;
+        wl_slot = burst_slot[wl_dom];
+        slot_open[wl_slot]++;
+        burst_lines[wl_dom]--;
+        sent[wl_dom].push_back('{wl_seq, wl_slot});
+        if (burst_lines[wl_dom] == 0) closed.push_back(wl_slot);
+      end
+      if (wa_dom >= 0) begin
+        int pick = 0;
+        if (sent[wa_dom].size() > 1 && $urandom_range(0, 99) < 2) begin
+          pick = 1;
+          planted++;
+        end
+        wa_seq  = sent[wa_dom][pick].seq;
+        wa_slot = sent[wa_dom][pick].slot;
+        sent[wa_dom].delete(pick);
+        slot_open[wa_slot]--;
+      end
+      if (b_slot >= 0) begin
+        if (slot_open[b_slot] != 0) planted++;
+        slot_open[b_slot] = -1;
+      end
+      // watchdog rules on the state before this cycle
+      viol_wl = 1'b0;
+      viol_wa = 1'b0;
+      viol_b  = 1'b0;
+      if (wl_dom >= 0 && m_started[wl_dom] != 0) viol_wl = (wl_seq != (m_commit[wl_dom] + 1) % 256);
+      if (wa_dom >= 0 && m_started[wa_dom] != 0)
+        viol_wa = (wa_seq != (m_ack[wa_dom] + 1) % 256) || (m_ack[wa_dom] == m_commit[wa_dom]);
+      if (b_slot >= 0) begin
+        int left = m_slot_cnt[b_slot];
+        if (wa_dom >= 0 && wa_slot == b_slot && left > 0) left--;
+        viol_b = (left != 0);
+      end
+      if (viol_wl || viol_wa || viol_b) exp_cyc.push_back(cycle);
+      if (viol_wl) exp_wdog.push_back(wl_dom);
+      else if (viol_wa) exp_wdog.push_back(wa_dom);
+      else if (viol_b) exp_wdog.push_back(b_slot);
+      // state after this cycle
+      if (wa_dom >= 0) begin
+        if (m_started[wa_dom] != 0) m_ack[wa_dom] = wa_seq;
+        if (m_slot_cnt[wa_slot] > 0) m_slot_cnt[wa_slot]--;
+      end
+      if (wl_dom >= 0) begin
+        if (m_started[wl_dom] == 0) m_ack[wl_dom] = (wl_seq + 255) % 256;
+        m_started[wl_dom] = 1;
+        m_commit[wl_dom]  = wl_seq;
+        m_slot_cnt[wl_slot]++;
+      end
+      if (b_slot >= 0) m_slot_cnt[b_slot] = 0;
+      // drive
+      obs_wrline = '0;
+      obs_wack = '0;
+      obs_b = '0;
+      if (wl_dom >= 0)
+        obs_wrline = '{
+            valid: 1'b1,
+            ordered: 1'b1,
+            domain: 6'(wl_dom),
+            seq: 8'(wl_seq),
+            txn: 8'(wl_slot),
+            err: 1'b0
+        };
+      if (wa_dom >= 0)
+        obs_wack = '{
+            valid: 1'b1,
+            ordered: 1'b0,
+            domain: 6'(wa_dom),
+            seq: 8'(wa_seq),
+            txn: 8'(wa_slot),
+            err: 1'b0
+        };
+      if (b_slot >= 0)
+        obs_b = '{
+            valid: 1'b1,
+            ordered: 1'b0,
+            domain: '0,
+            seq: '0,
+            txn: 8'(b_slot),
+            err: 1'b0
+        };
+      // first holds the newest code only while it is the first fault, so clear every cycle
+      status_clr = '1;
+      step();
+    end
+    obs_wrline = '0;
+    obs_wack = '0;
+    obs_b = '0;
+    step(4);
+    status_clr = '0;
+    wdog_watch = 1'b0;
+    if (planted < 5) fail($sformatf("only %0d violations planted", planted));
+    if (exp_wdog.size() < 5) fail($sformatf("only %0d watchdog faults expected", exp_wdog.size()));
+    if (got_wdog.size() != exp_wdog.size())
+      fail($sformatf("%0d watchdog faults seen, %0d expected", got_wdog.size(), exp_wdog.size()));
+    foreach (exp_wdog[i]) begin
+      if (i < got_wdog.size() && got_wdog[i] != exp_wdog[i])
+        fail($sformatf(
+             "watchdog fault %0d has index %0d at %0d, expected %0d from %0d",
+             i,
+             got_wdog[i],
+             got_cyc[i],
+             exp_wdog[i],
+             exp_cyc[i]
+             ));
+    end
+    $display("watchdog random: %0d planted, %0d faults expected, %0d seen", planted,
+             exp_wdog.size(), got_wdog.size());
+    clear_all();
+  endtask
+
   initial begin
     idle();
     glb_cfg = '0;
@@ -465,6 +671,7 @@ module tb_safety;
     test_tick();
     test_injection();
     test_watchdog();
+    test_watchdog_random(4000);
     step(5);
     if (cycle < 3000) fail($sformatf("only %0d cycles ran", cycle));
     if (errors == 0) $display("tb_safety: 1 passed, 0 failed");
