@@ -607,8 +607,9 @@ answer never waits for a commit or a request credit.
      - RETURNED
      - the tracker gives the line up, counts a retry and requests it again
 
-Only a tracker that requests or holds ownership of the line is matched, so a tracker that has
-already committed the line, or one that waits for an older tracker of the same line, never answers.
+Only a tracker that requests or holds ownership of the line is matched. A tracker that has already
+committed the line, or one that waits for an older tracker of the same line, is not matched, so the
+snoop then finds no tracker.
 A second snoop on a tracker whose get-ownership was already snooped answers PENDING again. The snoop
 is decided on the tracker's state after that cycle's grant.
 
