@@ -1,13 +1,16 @@
 # Caulker-IOB build and check targets. Tool commands live in tools/.
 
 include tools/tools.mk
+include tools/cocotb.mk
+X1_FILES := dv/tb/x1_sim.f
+include dv/tests/x1.mk
 
 BUILD := build
 VARIANTS := x1
 UNITS := $(notdir $(wildcard dv/unit/*))
 SEED ?= 1
 
-.PHONY: all lint test elab model test-unit test-sw test-py test-top clean
+.PHONY: all lint test elab model mutants compile-x1 test-unit test-sw test-py test-top clean
 
 all: lint test elab
 
@@ -33,8 +36,11 @@ elab-%:
 	  { cat $(BUILD)/elab/$*.log; exit 1; }
 
 # TESTS
-test: test-unit test-py test-sw test-top
-	@python3 dv/scripts/summary.py $(BUILD)/test
+test:
+	@rm -rf $(BUILD)/test
+	@$(MAKE) --no-print-directory -k test-unit test-py test-sw test-top || true
+	@python3 dv/scripts/summary.py $(BUILD)/test $(addprefix unit_,$(UNITS)) python_models \
+	  register_header $(addprefix top_x1_,$(patsubst test_x1_%,%,$(X1_MODULES)))
 
 test-unit: $(addprefix unit-,$(UNITS))
 
@@ -43,6 +49,41 @@ unit-%:
 	@$(call sim_unit,dv/unit/$*/files.f,tb_$*,$(SEED),$(BUILD)/test/unit_$*.log) && \
 	  echo "PASS unit_$*" > $(BUILD)/test/unit_$*.result || \
 	  { tail -30 $(BUILD)/test/unit_$*.log; echo "FAIL unit_$*" > $(BUILD)/test/unit_$*.result; }
+
+compile-unit-%:
+	@mkdir -p $(BUILD)/compile
+	@$(call sim_compile,dv/unit/$*/files.f,tb_$*,$(BUILD)/compile/unit_$*.log) || \
+	  { tail -20 $(BUILD)/compile/unit_$*.log; exit 1; }
+
+compile-x1:
+	@mkdir -p $(BUILD)/compile
+	@$(call sim_compile,$(X1_FILES) $(X1_HARNESS),tb_x1,$(BUILD)/compile/x1.log) || \
+	  { tail -20 $(BUILD)/compile/x1.log; exit 1; }
+
+# MUTANTS
+MUTANT_UNITS ?=
+mutants:
+	dv/mutants/run.sh $(MUTANT_UNITS)
+
+test-py:
+	@mkdir -p $(BUILD)/test
+	@python3 -m pytest -q dv/model > $(BUILD)/test/pytest.log 2>&1 && \
+	  echo "PASS python_models" > $(BUILD)/test/python_models.result || \
+	  { tail -30 $(BUILD)/test/pytest.log; echo "FAIL python_models" > $(BUILD)/test/python_models.result; }
+
+test-sw:
+	@mkdir -p $(BUILD)/test/sw
+	@{ python3 dv/scripts/gen_reg_table.py rtl/pkg/ckb_pkg.sv $(BUILD)/test/sw/ckb_pkg_table.h && \
+	  gcc -O2 -Wall -Werror -Isw/include -I$(BUILD)/test/sw sw/test/regs_offsets.c \
+	    -o $(BUILD)/test/sw/regs_offsets && $(BUILD)/test/sw/regs_offsets; } > $(BUILD)/test/sw.log 2>&1 && \
+	  echo "PASS register_header" > $(BUILD)/test/register_header.result || \
+	  { tail -30 $(BUILD)/test/sw.log; echo "FAIL register_header" > $(BUILD)/test/register_header.result; }
+
+test-top: test-top-x1
+
+# PROTOCOL MODELS (outside CI)
+model:
+	$(MAKE) -C dv/murphi
 
 clean:
 	rm -rf $(BUILD)

@@ -2,8 +2,9 @@
 """Fold the per-test result files of a run into one verdict.
 
 Each *.result file holds lines "PASS name" or "FAIL name". A failure listed in
-dv/known_failures.txt is reported but does not fail the run. A run with no
-result at all fails.
+dv/known_failures.txt is reported but does not fail the run. An expected test
+given on the command line without a result fails, and so does a run with no
+result at all.
 """
 import pathlib
 import sys
@@ -35,6 +36,11 @@ def main():
                 (known_failed if name in known else failed).append(name)
             else:
                 failed.append(f"{result.name}: unparsed line {line!r}")
+    expected = sys.argv[2:]
+    seen = set(passed) | set(failed) | set(known_failed)
+    for name in expected:
+        if not any(done == name or done.startswith(name + ".") for done in seen):
+            (known_failed if name in known else failed).append(name + " (no result)")
     for name in known_failed:
         print(f"known failure: {name} ({known[name]})")
     for name in failed:

@@ -1,0 +1,2 @@
+-f rtl/ckb_iob_x1.f
+-f rtl/macro_models.f
