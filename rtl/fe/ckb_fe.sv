@@ -387,6 +387,22 @@ module ckb_fe
   `CKB_ASSERT(a_b_has_burst, bvalid_o && bready_i |-> (wbursts_q != '0))
   `CKB_ASSERT(a_burst_count_range, wbursts_q < BurstCntW'(1023))
   `CKB_ASSERT(a_one_fire, $onehot0(inj_fire))
+
+  // AXI sources hold valid and payload until ready
+  `CKB_ASSUME(m_aw_hold, awvalid_i && !awready_o |=> awvalid_i)
+  `CKB_ASSUME(m_aw_stable, awvalid_i && !awready_o |=> $stable
+                           ({awid_i, awaddr_i, awlen_i, awsize_i, awburst_i, awaddr_par_i,
+                             awctl_par_i}))
+  `CKB_ASSUME(m_w_hold, wvalid_i && !wready_o |=> wvalid_i)
+  `CKB_ASSUME(m_w_stable, wvalid_i && !wready_o |=> $stable
+                          ({wdata_i, wstrb_i, wlast_i, wdata_par_i, wstrb_par_i, wlast_par_i}))
+  `CKB_ASSUME(m_ar_hold, arvalid_i && !arready_o |=> arvalid_i)
+  `CKB_ASSUME(m_ar_stable, arvalid_i && !arready_o |=> $stable
+                           ({arid_i, araddr_i, arlen_i, arsize_i, arburst_i, araddr_par_i,
+                             arctl_par_i}))
+  `CKB_ASSUME(m_b_hold, b_valid_i && !b_ready_o |=> b_valid_i && $stable({b_id_i, b_resp_i}))
+  `CKB_ASSUME(m_r_hold, r_valid_i && !r_ready_o |=> r_valid_i && $stable
+                        ({r_id_i, r_data_i, r_par_i, r_resp_i, r_last_i, r_upper_i}))
   // verilator lint_on SYNCASYNCNET
 
 endmodule

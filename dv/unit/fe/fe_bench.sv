@@ -1109,6 +1109,7 @@ module fe_bench
     win[1] = '{en: 1, size_log2: 16, base: 40'h00_0010_0000, target: 40'hAA_0000_0000};
     win[2] = '{en: 1, size_log2: 12, base: 40'h00_0020_3000, target: 40'h7F_FFFF_F000};
     win[3] = '{en: 1, size_log2: 30, base: 40'h80_4000_0000, target: 40'h00_0000_0000};
+    @(negedge clk);
     apply_windows();
     repeat (2) @(posedge clk);
     both(mk(1, 40'h00_0010_0040, Parts - 1, BusLog2, 1), 0);
@@ -1123,10 +1124,12 @@ module fe_bench
     check_faults("windows");
     win[0] = '{en: 1, size_log2: 40, base: 0, target: 0};
     for (int w = 1; w < 4; w++) win[w] = '{en: 0, size_log2: 12, base: 0, target: 0};
+    @(negedge clk);
     apply_windows();
     repeat (2) @(posedge clk);
 
     // Safe state
+    @(negedge clk);
     safe = 1;
     both(mk(1, 40'h00_0007_0000, 2 * Parts - 1, BusLog2, 1), 0);
     both(mk(2, 40'h00_0007_0040, 99, 0, 0), 0);
@@ -1134,6 +1137,7 @@ module fe_bench
     b.flip[5] = 1;
     both(b, 0);
     wait_idle();
+    @(negedge clk);
     safe = 0;
     check_faults("safe state");
 
@@ -1168,6 +1172,7 @@ module fe_bench
     check_faults("injection");
 
     // Acceptance stopped: the pins refuse AW and AR, and W still flows
+    @(negedge clk);
     accept_en = 0;
     repeat (2) @(posedge clk);
     both(mk(6, 40'h00_0009_0000, Parts - 1, BusLog2, 1), 0);
@@ -1182,6 +1187,7 @@ module fe_bench
       $error("not idle with acceptance stopped and nothing accepted");
       errors++;
     end
+    @(negedge clk);
     accept_en = 1;
     wait_idle();
     check_faults("acceptance stopped");
