@@ -399,9 +399,13 @@ module ckb_wr_commit
   `include "ckb_assert.svh"
   // The linter takes the disable clause of these assertions for a synchronous use of the reset
   // verilator lint_off SYNCASYNCNET
-  `CKB_ASSERT_HANDSHAKE(a_rel_hs, rel_valid_o, rel_ready_i, {rel_flit_o, rel_apar_o})
-  `CKB_ASSERT_HANDSHAKE(a_dato_hs, dato_valid_o, dato_ready_i, {dato_data_o, dato_par_o,
-                                                                dato_hdr_o.beat})
+  // a lost link empties both queues
+  `CKB_ASSERT(a_rel_hold, (rel_valid_o && !rel_ready_i && !link_lost_i) |=> rel_valid_o)
+  `CKB_ASSERT(a_rel_stable, (rel_valid_o && !rel_ready_i && !link_lost_i) |=> $stable
+                            ({rel_flit_o, rel_apar_o}))
+  `CKB_ASSERT(a_dato_hold, (dato_valid_o && !dato_ready_i && !link_lost_i) |=> dato_valid_o)
+  `CKB_ASSERT(a_dato_stable, (dato_valid_o && !dato_ready_i && !link_lost_i) |=> $stable
+                             ({dato_data_o, dato_par_o, dato_hdr_o}))
   `CKB_ASSERT(a_rel_room, send_rel |-> rel_push_ready)
   `CKB_ASSERT(a_dat_room, written |-> dat_push_ready)
   `CKB_ASSERT(a_wack_limit, written |-> (wack_out_q < 7'(MaxWackOutstanding)))

@@ -29,50 +29,40 @@ module ckb_wr_snoop
 
   logic advance;
 
-  // STAGE 1: REGISTER
-  logic s1_valid_q;
-  logic [TxnW-1:0] s1_txn_q;
-  logic [LineAddrW-1:0] s1_laddr_q;
-
-  // STAGE 2: COMPARE
+  // STAGE 1: COMPARE
+  // The fabric port registers the SNP flit, so the compare works on it directly and the
+  // response leaves two cycles after the flit is taken.
   logic s2_valid_q;
   logic [TxnW-1:0] s2_txn_q;
   logic [LineAddrW-1:0] s2_laddr_q;
   logic [NumTrk-1:0] s2_hit_q;
   logic [NumTrk-1:0] compare;
+  logic [LineAddrW-1:0] snp_laddr;
 
-  // STAGE 3: RESPONSE
+  // STAGE 2: DECIDE AND RESPOND
   logic srsp_valid_q;
   ckb_flit_t srsp_flit_q;
 
   assign advance = !srsp_valid_q || srsp_ready_i;
   assign snp_ready_o = advance && !link_lost_i;
+  assign snp_laddr = snp_flit_i.addr[AddrW-1:LineOffW];
 
   for (genvar t = 0; t < NumTrk; t++) begin : g_cmp
-    assign compare[t] = busy_i[t] && (info_i[t].laddr == s1_laddr_q);
+    assign compare[t] = busy_i[t] && (info_i[t].laddr == snp_laddr);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
-      s1_txn_q   <= '0;
-      s1_laddr_q <= '0;
       s2_valid_q <= 1'b0;
       s2_txn_q   <= '0;
       s2_laddr_q <= '0;
       s2_hit_q   <= '0;
     end else if (link_lost_i) begin
-      s1_valid_q <= 1'b0;
       s2_valid_q <= 1'b0;
     end else if (advance) begin
-      s1_valid_q <= snp_valid_i;
-      if (snp_valid_i) begin
-        s1_txn_q   <= snp_flit_i.txn;
-        s1_laddr_q <= snp_flit_i.addr[AddrW-1:LineOffW];
-      end
-      s2_valid_q <= s1_valid_q;
-      s2_txn_q   <= s1_txn_q;
-      s2_laddr_q <= s1_laddr_q;
+      s2_valid_q <= snp_valid_i;
+      s2_txn_q   <= snp_flit_i.txn;
+      s2_laddr_q <= snp_laddr;
       s2_hit_q   <= compare & ~alloc_onehot_i;
     end else begin
       // a tracker that takes a new line while the snoop waits is not the one it looked for
@@ -110,11 +100,15 @@ module ckb_wr_snoop
   `include "ckb_assert.svh"
   // The linter takes the disable clause of these assertions for a synchronous use of the reset
   // verilator lint_off SYNCASYNCNET
-  `CKB_ASSERT_HANDSHAKE(a_srsp_hs, srsp_valid_o, srsp_ready_i, srsp_flit_o)
+  `CKB_ASSERT(a_srsp_hold, (srsp_valid_o && !srsp_ready_i && !link_lost_i) |=> srsp_valid_o)
+  `CKB_ASSERT(a_srsp_stable, (srsp_valid_o && !srsp_ready_i && !link_lost_i) |=> $stable
+                             (srsp_flit_o))
   `CKB_ASSERT(a_snp_op, (snp_valid_i && snp_ready_o) |-> (snp_flit_i.op == OP_SNP_INV))
-  // three cycles from SNP to SRSP while the response channel moves
-  `CKB_ASSERT(a_snp_latency,
-              (snp_valid_i && snp_ready_o && !link_lost_i) ##1 srsp_ready_i [* 2] |=> srsp_valid_o)
+  // two cycles from SNP to SRSP while the response channel moves
+  `CKB_ASSERT(
+      a_snp_latency,
+      (snp_valid_i && snp_ready_o) ##1 (srsp_ready_i && !link_lost_i) |=> (srsp_valid_o || $past
+      (link_lost_i)))
 
   // verilator lint_on SYNCASYNCNET
 

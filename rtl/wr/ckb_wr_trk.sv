@@ -416,7 +416,10 @@ module ckb_wr_trk
   `include "ckb_assert.svh"
   // The linter takes the disable clause of these assertions for a synchronous use of the reset
   // verilator lint_off SYNCASYNCNET
-  `CKB_ASSERT_HANDSHAKE(a_acq_hs, acq_valid_o, acq_ready_i, {acq_flit_o, acq_apar_o})
+  // a lost link drops the flit on offer
+  `CKB_ASSERT(a_acq_hold, (acq_valid_o && !acq_ready_i && !link_lost_i) |=> acq_valid_o)
+  `CKB_ASSERT(a_acq_stable, (acq_valid_o && !acq_ready_i && !link_lost_i) |=> $stable
+                            ({acq_flit_o, acq_apar_o}))
   `CKB_ASSERT(a_alloc_idle, alloc_valid_i |-> (state_q[alloc_idx_i] == TRK_IDLE))
   `CKB_ASSERT(
       a_pick_ready,

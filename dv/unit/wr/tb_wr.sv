@@ -763,7 +763,8 @@ module tb_wr;
       end
       if (srsp_valid && (snp_rec_q.size() != 0) && !snp_rec_q[0].timed) begin
         snp_rec_q[0].timed = 1'b1;
-        if (int'(now) - snp_rec_q[0].sent - snp_rec_q[0].stalls > 6) begin
+        // the engine's share of the six cycles at the pins is two
+        if (int'(now) - snp_rec_q[0].sent - snp_rec_q[0].stalls > 2) begin
           fail($sformatf("snoop response after %0d cycles", int'(now) - snp_rec_q[0].sent));
         end
       end
