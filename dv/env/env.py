@@ -31,6 +31,11 @@ INJECTION_PINS = {
 }
 NO_INDEX = (1 << 32) - 1
 
+FLIT_VALIDS = {
+    "req": "fab_req_valid_o", "dato": "fab_dato_valid_o", "srsp": "fab_srsp_valid_o",
+    "snp": "fab_snp_valid_i", "rsp": "fab_rsp_valid_i", "dati": "fab_dati_valid_i",
+}
+
 
 def _quiet_filter(record):
     return record.levelno >= logging.WARNING
@@ -182,6 +187,7 @@ class ReadHandle:
         self.next_beat = 0
         self.rresp = []
         self.rdata = []
+        self.r_cycles = []
         self.lost = False
         self.done = Event()
 
@@ -233,6 +239,11 @@ class X1Env:
         self.status_base = 0
         self.notes = []
         self.error_domains = set()
+        self.allow_pin_parity = False
+        self.pins_only = False  # B and R handshakes are only counted, not checked
+        self.b_cycles = []
+        self.r_beat_cycles = []
+        self.flit_cycles = {}  # channel -> cycles with its valid high, for watched channels
         self.cycle = 0
         self.last_progress = 0
         self.hang_cycles = HANG_CYCLES
@@ -654,6 +665,9 @@ class X1Env:
                 code = self._bit(dut.fault_code_o, "fault_code_o")
                 self.fault_events.append((self.cycle, code))
                 _sample_fault(code)
+            for channel, cycles in self.flit_cycles.items():
+                if self._bit(getattr(dut, FLIT_VALIDS[channel]), FLIT_VALIDS[channel]):
+                    cycles.append(self.cycle)
             if self._bit(pins["fab_srsp_valid_o"], "fab_srsp_valid_o"):
                 _sample_snoop(bool((int(dut.fab_srsp_flit_o.value) >> 5) & 1))
             while not self.b_sink.empty():
@@ -711,9 +725,12 @@ class X1Env:
 
     def _on_b(self):
         dut = self.dut
+        self.b_cycles.append(self.cycle)
+        if self.pins_only:
+            return
         bid = self._bit(dut.s_axi_bid, "s_axi_bid")
         bresp = self._bit(dut.s_axi_bresp, "s_axi_bresp")
-        if self._bit(dut.b_par_bad, "b_par_bad"):
+        if self._bit(dut.b_par_bad, "b_par_bad") and not self.allow_pin_parity:
             self.error(f"B parity wrong (bid {bid}, bresp {bresp})")
         queue = self.b_expect.get(bid)
         if not queue:
@@ -756,6 +773,9 @@ class X1Env:
 
     def _on_r(self):
         dut = self.dut
+        self.r_beat_cycles.append(self.cycle)
+        if self.pins_only:
+            return
         rid = self._bit(dut.s_axi_rid, "s_axi_rid")
         rresp = self._bit(dut.s_axi_rresp, "s_axi_rresp")
         rlast = self._bit(dut.s_axi_rlast, "s_axi_rlast")
@@ -778,11 +798,11 @@ class X1Env:
             self.error(f"RLAST {rlast} on {what}")
         if rresp not in handle.allowed_resp:
             self.error(f"RRESP {bm.RESP_NAMES[rresp]} on {what}")
-        if self._bit(dut.r_cpar_bad, "r_cpar_bad"):
+        if self._bit(dut.r_cpar_bad, "r_cpar_bad") and not self.allow_pin_parity:
             self.error(f"R control parity wrong on {what}")
         data = self._bit(dut.s_axi_rdata, "s_axi_rdata")
         bad_lanes = self._bit(dut.r_dpar_bad, "r_dpar_bad")
-        if bad_lanes and not handle.bad_parity_ok:
+        if bad_lanes and not handle.bad_parity_ok and not self.allow_pin_parity:
             self.error(f"R data parity wrong on lanes {bad_lanes:#x} of {what}")
         if rresp == bm.OKAY or expect.zero_data:
             if handle.check_data or expect.zero_data:
@@ -792,6 +812,7 @@ class X1Env:
                     self.error(f"RDATA wrong on lanes {bad} of {what}")
         handle.rresp.append(rresp)
         handle.rdata.append(data)
+        handle.r_cycles.append(self.cycle)
         _sample_rresp(rresp)
         if index == expect.length - 1:
             queue.popleft()
