@@ -51,7 +51,7 @@ def _sample_first_beat(beat):
             bins=["bridge dropped its request", "fabric reset", "bridge in reset"])
 def _sample_link_down(reason):
     pass
-STALE_FLIT_GRACE = 2  # cycles after the link drops in which the bridge may still show a flit
+STALE_FLIT_GRACE = 2  # cycles after the link drops in which a flit or credit pulse is discarded
 MIN_DOWN = 4  # cycles the acknowledge stays low before it may rise again
 
 
@@ -143,10 +143,10 @@ class FabricLink:
             if pulse is None:
                 self._error(now, f"fab_{channel}_crd_o is X")
             elif pulse:
-                if not self.up:
-                    self._error(now, f"credit pulse on fab_{channel}_crd_o while the link is down")
-                else:
+                if self.up:
                     self.avail[channel] += 1
+                elif now - self.down_since > STALE_FLIT_GRACE or self.counts["link_down"] == 0:
+                    self._error(now, f"credit pulse on fab_{channel}_crd_o while the link is down")
 
         self._receive_req(now, pins)
         self._receive_dato(now, pins)

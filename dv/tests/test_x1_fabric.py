@@ -530,3 +530,35 @@ async def req_egress_parity_forces_an_end(dut):
 @cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
 async def srsp_egress_parity_forces_an_end(dut):
     await forced_end_after_egress_flip(dut, 83, 8, "srsp", 15)
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def link_drop_with_write_ack_outstanding(dut):
+    """The fabric drops its acknowledge just after a write-line left, so the write-line is lost."""
+    env = X1Env(dut, seed=84, backpressure=0, gaps=0)
+    await env.start()
+    line = 0x4C_0000
+    dropped = []
+
+    def drop(cycle, channel, what):
+        if channel == "req" and what.op == OP_WR_LINE and what.line == line and not dropped:
+            dropped.append(cycle)
+            env.fabric.link_reset()
+
+    env.fabric.link.on_flit.append(drop)
+    handle = env.write(awid=1, addr=line, length=2)
+    handle.expect.resp = {bm.SLVERR}
+    handle.expect.lines = []
+    await env.fabric.wait_for(lambda: dropped, 2000, "the write-line")
+    env.log.info("write-line on the pins in cycle %d, acknowledge dropped", dropped[0])
+    env.expect_fault(24, dropped[0])
+    env.fatal_expected = True
+    env.checkers.strict_seq = False
+    await handle.wait()
+    await env.fabric.link_up(timeout_cycles=2000)
+    await ClockCycles(dut.clk, 100)
+    if env.home.log:
+        env.error("the home applied a write-line that was in flight when the link went down")
+    if env.home.owned_lines(0):
+        env.error("bridge owns lines after its link came back")
+    await env.finish(check_status=False)
