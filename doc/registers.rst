@@ -137,7 +137,8 @@ Status and commands
      - the fabric link is up
    * - [3] forced end
      - 1
-     - a forced end has occurred since reset, so resume is refused until reset
+     - a forced end has occurred since reset, so resume is refused until reset (a flush that reached
+       ``FLUSH_LIMIT`` counts as one)
    * - [6:4] apply status
      - 0 ``IDLE``, 1 ``BUSY``, 2 ``DONE``, 3 ``REJECTED``, 4 ``ABORTED``
      - outcome of the latest apply request
