@@ -505,15 +505,14 @@ module ckb_wr
   `CKB_ASSERT_KNOWN(a_outputs_known, {acq_valid_o, rel_valid_o, dato_valid_o, srsp_valid_o,
                                       b_valid_o, snp_ready_o})
 `ifndef SYNTHESIS
-  // write-lines of an ordered domain leave in sequence order
+  // write-lines of a domain leave with consecutive sequence numbers
   logic [SeqW-1:0] sent_seq_q[NumDom];
   logic [NumDom-1:0] sent_seen_q;
   logic seq_backward;
 
   assign seq_backward = rel_valid_o && rel_ready_i && (rel_flit_o.op == OP_WR_LINE) &&
       rel_flit_o.ordered && sent_seen_q[rel_flit_o.domain] &&
-      ((SeqW'(rel_flit_o.seq - sent_seq_q[rel_flit_o.domain]) == '0) ||
-       (SeqW'(rel_flit_o.seq - sent_seq_q[rel_flit_o.domain]) > SeqW'(127)));
+      (rel_flit_o.seq != SeqW'(sent_seq_q[rel_flit_o.domain] + 1'b1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -521,6 +520,8 @@ module ckb_wr
       for (int unsigned d = 0; d < NumDom; d++) begin
         sent_seq_q[d] <= '0;
       end
+    end else if (link_lost) begin
+      sent_seen_q <= '0;
     end else if (rel_valid_o && rel_ready_i && (rel_flit_o.op == OP_WR_LINE)) begin
       sent_seen_q[rel_flit_o.domain] <= 1'b1;
       sent_seq_q[rel_flit_o.domain]  <= rel_flit_o.seq;

@@ -273,7 +273,7 @@ module ckb_wr_alloc
     alloc_info_o.apar = e2_q.apar;
     alloc_info_o.slot = slot;
     alloc_info_o.domain = e2_dom_q;
-    alloc_info_o.seq = e2_seq_q;
+    alloc_info_o.tag = e2_seq_q;
     alloc_info_o.ordered = e2_ordered_q;
   end
 
@@ -314,7 +314,7 @@ module ckb_wr_alloc
     evt_o.merge_old = merge_other;
     evt_o.old_slot = info_i[e2_tail_q].slot;
     evt_o.domain = info_i[e2_tail_q].domain;
-    evt_o.seq = info_i[e2_tail_q].seq;
+    evt_o.tag = info_i[e2_tail_q].tag;
   end
 
   // WRITE BUFFER

@@ -55,7 +55,8 @@ module ckb_wr_btable
   logic [AxiIdW-1:0] id_q[NumSlots];
   logic [DomW-1:0] key_q[NumSlots];
   logic [DomW-1:0] mw_dom_q[NumSlots];
-  logic [SeqW-1:0] mw_seq_q[NumSlots];
+  logic [SeqW-1:0] mw_key_q[NumSlots];  // line tag, then write-line sequence number
+  logic [NumSlots-1:0] mw_sent_q;  // the merged line has left as a write-line
   logic [CntW-1:0] open_q[NumSlots];
   logic [CntW-1:0] wacks_q[NumSlots];
   logic [SlotIdxW-1:0] pred_q[NumSlots];
@@ -94,18 +95,20 @@ module ckb_wr_btable
 
   // PER SLOT
   for (genvar s = 0; s < NumSlots; s++) begin : g_slot
-    logic evt_hit, old_hit, end_hit, end_mw, wack_hit, wack_mw, force_mw;
+    logic evt_hit, old_hit, end_hit, end_mw, end_rekey, wack_hit, wack_mw, force_mw;
     logic [1:0] open_dec;
 
     assign evt_hit = evt_i.valid && (evt_i.slot == WrSlotW'(s));
     assign old_hit = evt_i.valid && evt_i.merge_old && (evt_i.old_slot == WrSlotW'(s));
     assign end_hit = line_end_i.valid && (line_end_i.slot == WrSlotW'(s));
-    assign end_mw = line_end_i.valid && !line_end_i.written && mw_q[s] &&
-        (mw_dom_q[s] == line_end_i.domain) && (mw_seq_q[s] == line_end_i.seq);
+    assign end_mw = line_end_i.valid && !line_end_i.written && mw_q[s] && !mw_sent_q[s] &&
+        (mw_dom_q[s] == line_end_i.domain) && (mw_key_q[s] == line_end_i.tag);
+    assign end_rekey = line_end_i.valid && line_end_i.written && mw_q[s] && !mw_sent_q[s] &&
+        (mw_dom_q[s] == line_end_i.domain) && (mw_key_q[s] == line_end_i.tag);
     assign wack_hit = wack_valid_i && (wack_slot_i == WrSlotW'(s)) && busy_q[s] &&
         (wacks_q[s] != '0);
-    assign wack_mw = wack_valid_i && mw_q[s] && (mw_dom_q[s] == wack_dom_i) &&
-        (mw_seq_q[s] == wack_seq_i);
+    assign wack_mw = wack_valid_i && mw_q[s] && mw_sent_q[s] && (mw_dom_q[s] == wack_dom_i) &&
+        (mw_key_q[s] == wack_seq_i);
     assign force_mw = force_i && mw_q[s];
     assign open_dec = 2'(end_hit) + 2'(end_mw || wack_mw || force_mw);
     assign unexpected[s] = wack_valid_i && (wack_slot_i == WrSlotW'(s)) && !wack_hit;
@@ -123,7 +126,8 @@ module ckb_wr_btable
         id_q[s] <= '0;
         key_q[s] <= '0;
         mw_dom_q[s] <= '0;
-        mw_seq_q[s] <= '0;
+        mw_key_q[s] <= '0;
+        mw_sent_q[s] <= 1'b0;
         open_q[s] <= '0;
         wacks_q[s] <= '0;
         age_q[s] <= '0;
@@ -166,9 +170,13 @@ module ckb_wr_btable
           if (old_hit) begin
             mw_q[s] <= 1'b1;
             mw_dom_q[s] <= evt_i.domain;
-            mw_seq_q[s] <= evt_i.seq;
+            mw_key_q[s] <= evt_i.tag;
+            mw_sent_q[s] <= 1'b0;
           end else if (end_mw || wack_mw || force_mw) begin
             mw_q[s] <= 1'b0;
+          end else if (end_rekey) begin
+            mw_key_q[s]  <= line_end_i.seq;
+            mw_sent_q[s] <= 1'b1;
           end
           for (int unsigned p = 0; p < NumPorts; p++) begin
             if (b_sel_load[p] && (b_sel_idx[p] == SlotIdxW'(s))) begin

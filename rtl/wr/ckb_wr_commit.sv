@@ -235,13 +235,29 @@ module ckb_wr_commit
     line_end_o.written = written;
     line_end_o.slot = b_q.info.slot;
     line_end_o.domain = b_q.info.domain;
-    line_end_o.seq = b_q.info.seq;
+    line_end_o.tag = b_q.info.tag;
+    line_end_o.seq = issue_seq_q[b_q.info.domain];
   end
 
   assign fail_valid_o = line_end_o.valid && !written && b_q.info.ordered;
   assign fail_dom_o = b_q.info.domain;
   assign par_fault_o = par_err;
   assign par_fault_idx_o = b_q.trk;
+
+  // SEQUENCE NUMBERS
+  // A write-line takes the next number of its domain when it leaves, so lines that end unwritten
+  // leave no gap in what the home sees.
+  logic [SeqW-1:0] issue_seq_q[NumDom];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned d = 0; d < NumDom; d++) begin
+        issue_seq_q[d] <= '0;
+      end
+    end else if (written) begin
+      issue_seq_q[b_q.info.domain] <= issue_seq_q[b_q.info.domain] + 1'b1;
+    end
+  end
 
   // OUT QUEUES
   ckb_flit_t rel_flit;
@@ -265,7 +281,7 @@ module ckb_wr_commit
       rel_flit.txn = TxnW'(b_q.info.slot);
       rel_flit.mask = {row1_q[RowMaskLsb+:HalfBytes], row0_q[RowMaskLsb+:HalfBytes]};
       rel_flit.domain = b_q.info.domain;
-      rel_flit.seq = b_q.info.seq;
+      rel_flit.seq = issue_seq_q[b_q.info.domain];
     end else begin
       rel_flit.op  = OP_RELEASE;
       rel_flit.txn = TxnW'(b_q.trk);

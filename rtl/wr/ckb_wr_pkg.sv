@@ -25,7 +25,7 @@ package ckb_wr_pkg;
     logic [AddrBytes-1:0] apar;
     logic [WrSlotW-1:0] slot;
     logic [DomW-1:0] domain;
-    logic [SeqW-1:0] seq;
+    logic [SeqW-1:0] tag;  // line number in its domain at allocation
     logic ordered;
   } ckb_trk_info_t;
 
@@ -43,7 +43,7 @@ package ckb_wr_pkg;
     logic merge_old;  // the older slot now completes with the merged line
     logic [WrSlotW-1:0] old_slot;
     logic [DomW-1:0] domain;
-    logic [SeqW-1:0] seq;
+    logic [SeqW-1:0] tag;
   } ckb_slot_evt_t;
 
   // A line leaves its tracker, written or not
@@ -52,7 +52,8 @@ package ckb_wr_pkg;
     logic written;
     logic [WrSlotW-1:0] slot;
     logic [DomW-1:0] domain;
-    logic [SeqW-1:0] seq;
+    logic [SeqW-1:0] tag;
+    logic [SeqW-1:0] seq;  // sequence number of the write-line
   } ckb_line_end_t;
 
   // Buffer row: mask, lane parity, data

@@ -421,6 +421,8 @@ module tb_wr;
   int dat_return_q[$];
   logic [7:0] memory[NumLines][LineBytes];
   int snoop_tag;
+  bit seq_seen[NumDom];
+  logic [SeqW-1:0] last_seq[NumDom];
 
   // bursts that may now end with SLVERR
   task automatic expose_all();
@@ -470,6 +472,7 @@ module tb_wr;
     dat_return_q.delete();
     rel_credit = 0;
     dat_credit = 0;
+    for (int d = 0; d < NumDom; d++) seq_seen[d] = 1'b0;
     expose_all();
   endtask
 
@@ -635,6 +638,17 @@ module tb_wr;
           else release_line(line);
         end else if (rel_flit.op == OP_WR_LINE) begin
           wl_t w;
+          // write-lines of a domain carry consecutive sequence numbers
+          if (seq_seen[rel_flit.domain] && (rel_flit.seq != 8'(last_seq[rel_flit.domain] + 1))) begin
+            fail($sformatf(
+                 "domain %0d write-line seq %0d after %0d",
+                 rel_flit.domain,
+                 rel_flit.seq,
+                 last_seq[rel_flit.domain]
+                 ));
+          end
+          seq_seen[rel_flit.domain] = 1'b1;
+          last_seq[rel_flit.domain] = rel_flit.seq;
           w.flit = rel_flit;
           w.apar = rel_apar;
           wl_q.push_back(w);
