@@ -78,26 +78,26 @@ module ckb_rd_trk
   logic [AgeW-1:0] age_d [NumTrk];
   logic [NumTrk-1:0] to_seen_q, to_seen_d;
   logic [NumTrk-1:0] to_pend_q, to_pend_d;
-  ckb_rline_t               piece_q[NumTrk];
-  logic       [RdSlotW-1:0] slot_q [NumTrk];
+  ckb_rline_t               piece_q      [ NumTrk];
+  logic       [RdSlotW-1:0] slot_q       [ NumTrk];
 
   // PER-KEY TAILS
-  logic [NumKeys-1:0] tail_valid_q, tail_valid_d;
-  logic [  TrkW-1:0] tail_q       [NumKeys];
-  logic [  TrkW-1:0] tail_d       [NumKeys];
+  logic       [   TrkW-1:0] tail_q       [NumKeys];
+  logic       [   TrkW-1:0] tail_d       [NumKeys];
 
-  logic [NumTrk-1:0] complete;
-  logic [NumTrk-1:0] waiting;
-  logic [NumTrk-1:0] sel_any;
-  logic [  KeyW-1:0] alloc_key;
-  logic              alloc_link;
-  logic [  TrkW-1:0] dat_trk;
-  logic              dat_in_range;
-  logic              dat_late;
-  logic              dat_accept;
-  logic              dat_proto;
-  logic              to_any;
-  logic [  TrkW-1:0] to_trk;
+  logic       [ NumTrk-1:0] complete;
+  logic       [ NumTrk-1:0] waiting;
+  logic       [ NumTrk-1:0] sel_any;
+  logic       [   KeyW-1:0] alloc_key;
+  logic       [   TrkW-1:0] alloc_tail;
+  logic                     alloc_link;
+  logic       [   TrkW-1:0] dat_trk;
+  logic                     dat_in_range;
+  logic                     dat_late;
+  logic                     dat_accept;
+  logic                     dat_proto;
+  logic                     to_any;
+  logic       [   TrkW-1:0] to_trk;
   ckb_fault_t fault_q, fault_d;
 
   for (genvar t = 0; t < NumTrk; t++) begin : g_status
@@ -139,8 +139,14 @@ module ckb_rd_trk
   assign dat_proto = dat_valid_i && !dat_late && !dat_accept;
   assign dat_write_o = dat_accept;
 
+  // LIST LINK
+  // The tail entry of a key may be stale. It still takes a successor only while it is busy with the
+  // same key, has none yet and is not selected, so no per-key state changes on selection.
   assign alloc_key = key_of(alloc_piece_i);
-  assign alloc_link = tail_valid_q[alloc_key] && !sel_any[tail_q[alloc_key]];
+  assign alloc_tail = tail_q[alloc_key];
+  assign tail_key = key_of(piece_q[alloc_tail]);
+  assign alloc_link = busy_q[alloc_tail] && !sel_q[alloc_tail] && !has_next_q[alloc_tail] &&
+      (tail_key == alloc_key) && !sel_any[alloc_tail];
 
   // NEXT STATE
   always_comb begin
@@ -157,7 +163,6 @@ module ckb_rd_trk
     age_d = age_q;
     to_seen_d = to_seen_q;
     to_pend_d = to_pend_q;
-    tail_valid_d = tail_valid_q;
     tail_d = tail_q;
 
     // read-once sent
@@ -184,9 +189,6 @@ module ckb_rd_trk
         if (has_next_q[sel_trk_i[p]]) begin
           head_d[next_q[sel_trk_i[p]]] = 1'b1;
         end
-        if (tail_q[key_of(piece_q[sel_trk_i[p]])] == sel_trk_i[p]) begin
-          tail_valid_d[key_of(piece_q[sel_trk_i[p]])] = 1'b0;
-        end
       end
     end
 
@@ -212,10 +214,9 @@ module ckb_rd_trk
       to_seen_d[alloc_trk_i] = 1'b0;
       head_d[alloc_trk_i] = !alloc_link;
       if (alloc_link) begin
-        has_next_d[tail_q[alloc_key]] = 1'b1;
-        next_d[tail_q[alloc_key]] = alloc_trk_i;
+        has_next_d[alloc_tail] = 1'b1;
+        next_d[alloc_tail] = alloc_trk_i;
       end
-      tail_valid_d[alloc_key] = 1'b1;
       tail_d[alloc_key] = alloc_trk_i;
     end
 
@@ -285,7 +286,6 @@ module ckb_rd_trk
       has_next_q <= '0;
       to_seen_q <= '0;
       to_pend_q <= '0;
-      tail_valid_q <= '0;
       fault_q <= '0;
       for (int unsigned t = 0; t < NumTrk; t++) begin
         got_q[t]  <= '0;
@@ -310,7 +310,6 @@ module ckb_rd_trk
       age_q <= age_d;
       to_seen_q <= to_seen_d;
       to_pend_q <= to_pend_d;
-      tail_valid_q <= tail_valid_d;
       tail_q <= tail_d;
       fault_q <= fault_d;
     end
@@ -328,7 +327,10 @@ module ckb_rd_trk
   `CKB_ASSERT(a_alloc_free, alloc_i |-> !busy_q[alloc_trk_i])
   `CKB_ASSERT(a_alloc_range, alloc_i |-> (alloc_trk_i < TrkW'(NumTrk)))
   `CKB_ASSERT(a_issue_busy, issued_i |-> busy_q[issued_trk_i] && !issued_q[issued_trk_i])
-  `CKB_ASSERT(a_tail_busy, alloc_i && tail_valid_q[alloc_key] |-> busy_q[tail_q[alloc_key]])
+  for (genvar t = 0; t < NumTrk; t++) begin : g_list_check
+    `CKB_ASSERT(a_next_waits, busy_q[t] && has_next_q[t] && !sel_q[t] |-> !head_q[next_q[t]])
+    `CKB_ASSERT(a_next_busy, busy_q[t] && has_next_q[t] |-> busy_q[next_q[t]])
+  end
   for (genvar p = 0; p < NumPorts; p++) begin : g_check
     `CKB_ASSERT(a_sel_cand, sel_i[p] |-> cand_o[p][sel_trk_i[p]])
     `CKB_ASSERT(a_done_sel, done_i[p] |-> busy_q[done_trk_i[p]] && sel_q[done_trk_i[p]])
