@@ -90,6 +90,7 @@ module ckb_rd_trk
   logic       [ NumTrk-1:0] sel_any;
   logic       [   KeyW-1:0] alloc_key;
   logic       [   TrkW-1:0] alloc_tail;
+  logic       [   KeyW-1:0] tail_key;
   logic                     alloc_link;
   logic       [   TrkW-1:0] dat_trk;
   logic                     dat_in_range;
