@@ -93,6 +93,7 @@ module tb_x1
     output logic [ StrbW-1:0] r_dpar_bad,
     output logic [       1:0] r_cpar_bad,
     output logic [       3:0] proto_bad,
+    input  logic              clear_flags,
 
     // FABRIC REQ
     output logic                 fab_req_valid_o,
@@ -244,7 +245,7 @@ module tb_x1
 
   // AXI RESPONSE RULES
   // Sticky flags: [0] B dropped or changed while stalled, [1] R likewise,
-  // [2] a ready, valid or credit return not low during reset, [3] unknown handshake output.
+  // [2] a ready, valid or credit return (pready included) not low during reset, [3] unknown handshake output.
   logic b_stalled_q;
   logic r_stalled_q;
   logic [IdW+1:0] b_held_q;
@@ -258,7 +259,7 @@ module tb_x1
 
   assign in_reset_busy = s_axi_awready | s_axi_wready | s_axi_arready | s_axi_bvalid |
                          s_axi_rvalid | fab_req_valid_o | fab_dato_valid_o | fab_srsp_valid_o |
-                         fab_snp_crd_o | fab_rsp_crd_o | fab_dati_crd_o;
+                         fab_snp_crd_o | fab_rsp_crd_o | fab_dati_crd_o | s_apb_pready;
   assign handshake_unknown = $isunknown(
       {s_axi_awready, s_axi_wready, s_axi_arready, s_axi_bvalid, s_axi_rvalid, s_apb_pready}
   );
@@ -288,12 +289,23 @@ module tb_x1
     end
   end
 
-  // Not reset, so the flag survives the reset it reports on.
-  initial reset_busy_q = 1'b0;
+  // Not reset, so the flag survives the reset it reports on. The first edge of a reset is not
+  // checked, because a two-state start can hold rst_n low with no falling edge.
+  logic reset_seen_q;
+
+  initial begin
+    reset_busy_q = 1'b0;
+    reset_seen_q = 1'b0;
+  end
 
   // verilator lint_off SYNCASYNCNET
   always @(posedge clk) begin
-    if (!rst_n && in_reset_busy !== 1'b0) reset_busy_q <= 1'b1;
+    reset_seen_q <= !rst_n;
+    if (clear_flags) begin
+      reset_busy_q <= 1'b0;
+    end else if (!rst_n && reset_seen_q && in_reset_busy !== 1'b0) begin
+      reset_busy_q <= 1'b1;
+    end
   end
   // verilator lint_on SYNCASYNCNET
 
