@@ -110,8 +110,11 @@ module tb_safety;
       ckb_fault_t win;
       logic found;
       // compare what the DUT shows now with the model's view from the previous edge
-      if (status !== m_status) fail($sformatf("status %h, model %h", status, m_status));
-      if (first !== m_first) fail($sformatf("first %h, model %h", first, m_first));
+      // status and first show a clear in the cycle it is requested
+      if (status !== (m_status & ~status_clr))
+        fail($sformatf("status %h, model %h", status, m_status & ~status_clr));
+      if (first !== (((m_status & ~status_clr) != 0) ? m_first : '0))
+        fail($sformatf("first %h, model %h", first, m_first));
       if (fault_event !== m_event) fail("event differs from model");
       if (m_event && fault_code !== m_code)
         fail($sformatf("code %0d, model %0d", fault_code, m_code));
@@ -461,7 +464,8 @@ module tb_safety;
 
   always @(posedge clk) begin
     if (wdog_watch && fault_event && fault_code == FC_WDOG) begin
-      got_wdog.push_back(int'(first.index));
+      // status is cleared every cycle here, which also blanks first_o, so read the record itself
+      got_wdog.push_back(int'(dut.first_q.index));
       got_cyc.push_back(cycle);
     end
   end
