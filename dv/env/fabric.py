@@ -195,7 +195,11 @@ class FabricLink:
             return
         msg, problems = decode_flit(flit)
         self.counts["req"] += 1
-        header_ok = self._parity_ok(now, "req", flit, parity, FLIT_BYTES, f"REQ {msg}")
+        if not self._parity_ok(now, "req", flit, parity, FLIT_BYTES, f"REQ {msg}"):
+            # A header with bad parity is dropped unread, so neither its class nor its credit is
+            # known. The bridge ends the link after such a fault, which resets the credits.
+            self._trace(now - 1, "req", msg)
+            return
         if msg.op in ACQUIRE_OPS:
             self._take_credit(now, "acq", f"REQ {msg}")
         elif msg.op in RELEASE_OPS:
@@ -206,11 +210,7 @@ class FabricLink:
         for problem in problems:
             self._error(now, f"REQ {msg}: {problem}")
         self._trace(now - 1, "req", msg)
-        if header_ok:
-            self.home.send(self.agent, msg, now)
-        else:
-            # The corrupted header is dropped, but its credit still comes back.
-            self.home._credit(self.agent, "rel" if msg.op in RELEASE_OPS else "acq", now, now)
+        self.home.send(self.agent, msg, now)
 
     def _receive_dato(self, now, pins):
         valid = pins["dato_valid"]
@@ -228,13 +228,13 @@ class FabricLink:
         self._take_credit(now, "dato", f"DAT out txn={txn} beat={beat}")
         header_ok = self._parity_ok(now, "dato", hdr, hpar, 2, f"DAT out header txn={txn} beat={beat}")
         data_ok = self._parity_ok(now, "dato", data, dpar, HALF_BYTES, f"DAT out data txn={txn} beat={beat}")
-        for problem in problems:
-            self._error(now, f"DAT out txn={txn}: {problem}")
-        self._trace(now - 1, "dato", (txn, beat, err))
         if header_ok:
-            self.home.receive_beat(self.agent, txn, beat, err, data, now, poisoned=not data_ok)
-        else:
-            self.home._credit(self.agent, "dato", now, now)
+            for problem in problems:
+                self._error(now, f"DAT out txn={txn}: {problem}")
+        self._trace(now - 1, "dato", (txn, beat, err))
+
+        # Beats pair with write-lines by order, so a beat with a bad header still takes its place.
+        self.home.receive_beat(self.agent, txn, beat, err, data, now, poisoned=not (header_ok and data_ok))
 
     def _receive_srsp(self, now, pins):
         valid = pins["srsp_valid"]
@@ -250,17 +250,17 @@ class FabricLink:
         msg, problems = decode_flit(flit)
         self.counts["srsp"] += 1
         self._take_credit(now, "srsp", f"SRSP {msg}")
-        header_ok = self._parity_ok(now, "srsp", flit, parity, FLIT_BYTES, f"SRSP {msg}")
+        if not self._parity_ok(now, "srsp", flit, parity, FLIT_BYTES, f"SRSP {msg}"):
+            self._trace(now - 1, "srsp", msg)
+            self.home._credit(self.agent, "srsp", now, now)
+            return
         if msg.op != OP_SNP_RSP:
             self._error(now, f"SRSP carries {OP_NAMES.get(msg.op, msg.op)}")
             return
         for problem in problems:
             self._error(now, f"SRSP {msg}: {problem}")
         self._trace(now - 1, "srsp", msg)
-        if header_ok:
-            self.home.send(self.agent, msg, now)
-        else:
-            self.home._credit(self.agent, "srsp", now, now)
+        self.home.send(self.agent, msg, now)
 
     # FABRIC TO BRIDGE
     def transmit(self, now, req_low):

@@ -378,9 +378,9 @@ class HomeModel:
         for expected in (0, 1):
             (txn, beat, err, value, bad), flit_cycle, _ = port.beats.popleft()
             cycles.append(flit_cycle)
-            if txn != msg.txn or beat != expected:
+            if not bad and (txn != msg.txn or beat != expected):
                 self._error(agent, f"data beat txn={txn} beat={beat} paired with {msg}, beat {expected} expected")
-            if err:
+            if err and not bad:
                 self._error(agent, f"data beat with err set for {msg}")
             poisoned = poisoned or bad
             halves.append(value.to_bytes(32, "little"))
