@@ -9,6 +9,7 @@ BUILD := build
 VARIANTS := x1
 UNITS := $(notdir $(wildcard dv/unit/*))
 SEED ?= 1
+JOBS ?= $(shell nproc)
 
 .PHONY: all lint test elab model mutants compile-x1 test-unit test-sw test-py test-top clean
 
@@ -38,7 +39,7 @@ elab-%:
 # TESTS
 test:
 	@rm -rf $(BUILD)/test
-	@$(MAKE) --no-print-directory -k test-unit test-py test-sw test-top || true
+	@$(MAKE) --no-print-directory -k -j$(JOBS) test-unit test-py test-sw test-top || true
 	@python3 dv/scripts/summary.py $(BUILD)/test $(addprefix unit_,$(UNITS)) python_models \
 	  register_header $(addprefix top_x1_,$(patsubst test_x1_%,%,$(X1_MODULES)))
 
