@@ -1,0 +1,67 @@
+#!/usr/bin/env bash
+# Draw one-line faults for a unit and append them to the mutant table.
+# usage: dv/mutants/draw.sh UNIT COUNT TEST
+# Half of the lines come from control logic (conditions, handshakes, states), half from the rest.
+# The draw is seeded, so the same tree gives the same rows.
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+
+unit=$1
+count=$2
+test_name=$3
+table=dv/mutants/table.tsv
+seed=${MUTANT_SEED:-20261220}
+
+# Operators in a fixed order: the first that applies to the drawn line is used
+from_ops=('==' '!=' '&&' '||' "1'b1" "1'b0" ' + 1' ' & ' ' | ' "'0" "'1" ' !' ' ~')
+to_ops=('!=' '==' '||' '&&' "1'b0" "1'b1" ' - 1' ' | ' ' & ' "'1" "'0" ' ' ' ')
+
+pick_operator() {
+  local text=$1
+  for i in "${!from_ops[@]}"; do
+    if [[ $text == *"${from_ops[$i]}"* ]]; then
+      echo "$i"
+      return 0
+    fi
+  done
+  return 1
+}
+
+# Code lines only: no comments, declarations, assertions, ports or instance connections
+candidates() {
+  grep -nH -E "==|!=|&&|\|\||1'b[01]| \+ 1| & | \| |'[01]| !| ~" rtl/"$unit"/*.sv |
+    grep -v -E ':[0-9]+:\s*(//|`CKB|input|output|logic|localparam|parameter|typedef|\.[a-z_]+\s*\()' |
+    grep -v -E 'assert|cover|assume' || true
+}
+
+control_re='if \(|case|_valid|_ready|state|\?|_en|_q <=|_d ='
+[[ -f $table ]] || printf 'id\tfile\tline\tkind\told\tnew\ttest\n' > "$table"
+next_id=$(($(tail -n +2 "$table" | wc -l) + 1))
+
+half=$((count / 2))
+for kind in control data; do
+  if [[ $kind == control ]]; then
+    want=$((count - half))
+    pool=$(candidates | grep -E "$control_re" || true)
+  else
+    want=$half
+    pool=$(candidates | grep -v -E "$control_re" || true)
+  fi
+  [[ -n $pool ]] || { echo "no $kind lines in $unit" >&2; exit 1; }
+  drawn=0
+  while IFS= read -r row && ((drawn < want)); do
+    file=${row%%:*}
+    rest=${row#*:}
+    line=${rest%%:*}
+    text=${rest#*:}
+    grep -q -P "^[^\t]*\t${file//./\\.}\t${line}\t" "$table" && continue
+    op=$(pick_operator "$text") || continue
+    new=${text/"${from_ops[$op]}"/"${to_ops[$op]}"}
+    old_trim=$(sed -E 's/^\s+//' <<< "$text")
+    new_trim=$(sed -E 's/^\s+//' <<< "$new")
+    printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$file" "$line" "$kind" "$old_trim" \
+      "$new_trim" "$test_name" >> "$table"
+    next_id=$((next_id + 1))
+    drawn=$((drawn + 1))
+  done < <(shuf --random-source=<(yes "$seed") <<< "$pool")
+done

@@ -1,0 +1,98 @@
+#!/usr/bin/env bash
+# Apply each mutant of the table to a copy of the tree and run the test named in its row.
+# usage: dv/mutants/run.sh [UNIT...]   (no unit: every row)
+# A mutant is killed when its test reports a failure; a build error is no kill.
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+
+table=dv/mutants/table.tsv
+waived=dv/mutants/waived.txt
+out=build/mutants
+jobs=${MUTANT_JOBS:-$(nproc)}
+units=("$@")
+mkdir -p "$out"
+rm -f "$out"/*.verdict
+
+run_one() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test_name=$6
+  local copy=$out/$id
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r Makefile rtl dv tools lint sw "$copy"/
+  local current
+  current=$(sed -n "${line}p" "$copy/$file" | sed -E 's/^\s+//')
+  if [[ $current != "$old" ]]; then
+    local hits
+    hits=$(grep -c -F -x -e "$old" <(sed -E 's/^\s+//' "$copy/$file"))
+    if [[ $hits != 1 ]]; then
+      echo "$id GONE line no longer found" > "$out/$id.verdict"
+      return
+    fi
+    line=$(sed -E 's/^\s+//' "$copy/$file" | grep -n -F -x -e "$old" | cut -d: -f1)
+  fi
+  OLD="$old" NEW="$new" LINE="$line" python3 - "$copy/$file" <<'PY'
+import os, sys
+path = sys.argv[1]
+lines = open(path).read().split("\n")
+index = int(os.environ["LINE"]) - 1
+indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+lines[index] = indent + os.environ["NEW"]
+open(path, "w").write("\n".join(lines))
+PY
+  local target build
+  case $test_name in
+    unit_*) target=unit-${test_name#unit_}; build=compile-unit-${test_name#unit_} ;;
+    top_x1_*) target=x1-test_x1_${test_name#top_x1_}; build=compile-x1 ;;
+    *) echo "$id ERROR unknown test $test_name" > "$out/$id.verdict"; return ;;
+  esac
+  if ! make -C "$copy" --no-print-directory "$build" > "$copy/build.log" 2>&1; then
+    echo "$id NOBUILD mutant does not build, row to be removed" > "$out/$id.verdict"
+    return
+  fi
+  make -C "$copy" --no-print-directory "$target" > "$copy/run.log" 2>&1
+  local results
+  results=$(cat "$copy"/build/test/*.result 2>/dev/null)
+  if [[ -z $results ]]; then
+    echo "$id ERROR no result (build error is no kill)" > "$out/$id.verdict"
+  elif grep -q '^FAIL' <<< "$results"; then
+    echo "$id KILLED" > "$out/$id.verdict"
+  else
+    echo "$id SURVIVED" > "$out/$id.verdict"
+  fi
+  rm -rf "$copy"/build/test/x1_* "$copy"/rtl "$copy"/dv
+}
+export -f run_one
+export out
+
+tail -n +2 "$table" | while IFS=$'\t' read -r id file line kind old new test_name; do
+  unit=$(cut -d/ -f2 <<< "$file")
+  if ((${#units[@]})) && [[ ! " ${units[*]} " == *" $unit "* ]]; then
+    continue
+  fi
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test_name"
+done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _
+
+status=0
+killed=0
+total=0
+for verdict in "$out"/*.verdict; do
+  [[ -e $verdict ]] || continue
+  total=$((total + 1))
+  read -r id state rest < "$verdict"
+  case $state in
+    KILLED) killed=$((killed + 1)) ;;
+    GONE | NOBUILD) echo "$id: $rest" ;;
+    SURVIVED)
+      if grep -q "^$id " "$waived" 2>/dev/null; then
+        echo "$id: survived, waived ($(grep "^$id " "$waived" | cut -d' ' -f2-))"
+      else
+        echo "$id: SURVIVED"
+        status=1
+      fi
+      ;;
+    *) echo "$id: $state $rest"; status=1 ;;
+  esac
+done
+echo "mutants: $killed of $total killed"
+((total > 0)) || { echo "no mutant ran"; status=1; }
+exit $status
