@@ -524,7 +524,7 @@ class X1Env:
 
     def write(self, awid, addr, length=1, size=5, burst=bm.INCR, data=None, strobes=None,
               wdata=None, aw_addr_par=(), aw_ctl_par=(), w_par_beat=None, w_par="data",
-              w_hold_after=None):
+              w_hold_after=None, lock=0, cache=0, prot=0, qos=0):
         if wdata is None:
             wdata = self.make_wdata(addr, length, size, burst, data, strobes)
         expect = self.model.write(0, awid, addr, length, size, burst, wdata,
@@ -553,10 +553,10 @@ class X1Env:
         aw.awlen = length - 1
         aw.awsize = size
         aw.awburst = burst
-        aw.awlock = 0
-        aw.awcache = 0
-        aw.awprot = 0
-        aw.awqos = 0
+        aw.awlock = lock
+        aw.awcache = cache
+        aw.awprot = prot
+        aw.awqos = qos
         self.aw_source.send_nowait(aw)
         handle.held = []
         for index, (value, strobe) in enumerate(wdata):
@@ -581,7 +581,7 @@ class X1Env:
         return handle
 
     def read(self, arid, addr, length=1, size=5, burst=bm.INCR, ar_addr_par=(), ar_ctl_par=(),
-             check_data=True):
+             check_data=True, lock=0, cache=0, prot=0, qos=0):
         expect = self.model.read(0, arid, addr, length, size, burst, addr_par_bytes=ar_addr_par,
                                  ctl_par_bytes=ar_ctl_par)
         handle = ReadHandle(expect, check_data)
@@ -594,10 +594,10 @@ class X1Env:
         ar.arlen = length - 1
         ar.arsize = size
         ar.arburst = burst
-        ar.arlock = 0
-        ar.arcache = 0
-        ar.arprot = 0
-        ar.arqos = 0
+        ar.arlock = lock
+        ar.arcache = cache
+        ar.arprot = prot
+        ar.arqos = qos
         self.ar_source.send_nowait(ar)
         self.ar_queued += 1
         self.ar_order.append(handle)

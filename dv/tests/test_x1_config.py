@@ -137,6 +137,11 @@ async def window_miss(dut):
     assert miss.expect.resp == {bm.DECERR}
 
     # The miss fails ID 5's domain until software clears it; other IDs go on
+    # A read that misses keeps its place among the reads of its ID
+    env.read(arid=7, addr=0x1000, length=3)
+    env.read(arid=7, addr=0x20_1000, length=3)
+    env.read(arid=7, addr=0x2000, length=3)
+
     failed = env.write(awid=5, addr=0x1000, length=2)
     env.write(awid=6, addr=0x2000, length=2)
     assert failed.expect.resp == {bm.SLVERR}
@@ -191,6 +196,15 @@ async def flush_under_traffic_and_resume(dut):
     if took > 4000:
         env.error(f"flush took {took} cycles, the limit is 4,000")
 
+    # An apply in the safe state is rejected and keeps the port marked for the next one
+    await env.reg_write(bm.port_reg(0, bm.REG_PORT_DMODE), bm.DMODE_PER_PORT)
+    env.model.set_dmode(0, bm.DMODE_PER_PORT)
+    await env.reg_write(bm.REG_CMD, bm.CMD_APPLY)
+    state = await env.reg_read(bm.REG_STATE)
+    active = await env.reg_read(bm.port_reg(0, bm.REG_PORT_DMODE, active=True))
+    if (state >> 4) & 7 != bm.APPLY_REJECTED or active != bm.DMODE_PER_ID:
+        env.error(f"apply in the safe state: STATE {state:#x}, active DMODE {active}")
+
     # The AXI side ends at the master's pace; new requests are refused without fabric traffic
     await env.wait_all()
     refused = env.write(awid=3, addr=0x40_0000, length=2)
@@ -200,6 +214,7 @@ async def flush_under_traffic_and_resume(dut):
     env.check_memory()
     await env.check_failed_domains()
     await env.resume()
+    await env.apply()
     env.write(awid=3, addr=0x40_1000, length=2)
     env.read(arid=4, addr=0x40_2000, length=2)
     await env.wait_all()

@@ -128,3 +128,35 @@ async def random_writes(dut):
         shape = random_burst(rng, 0x70_0000 + 0x2000 * awid, 0x2000)
         env.write(awid=awid, strobes=random_strobes(rng, shape["length"]), **shape)
     await settle(env)
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def attributes_and_exclusive_access(dut):
+    env = X1Env(dut, seed=17)
+    await env.start()
+    rng = random.Random(17)
+
+    # Attributes are carried for parity only; an exclusive access gets OKAY, never EXOKAY
+    for number in range(16):
+        attrs = dict(lock=number % 2, cache=rng.randrange(16), prot=rng.randrange(8),
+                     qos=rng.randrange(16))
+        env.write(awid=number % 4, addr=0x90_0000 + 0x100 * number, length=2, **attrs)
+        env.read(arid=number % 4, addr=0x91_0000 + 0x100 * number, length=2, **attrs)
+    await settle(env)
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def page_bursts(dut):
+    env = X1Env(dut, seed=18, backpressure=0.2)
+    await env.start()
+
+    # 128 beats of 32 bytes fill a 4 KiB page, 64 lines per burst
+    for number in range(3):
+        env.write(awid=number, addr=0xA0_0000 + 0x1000 * number, length=128)
+    for number in range(2):
+        env.read(arid=8 + number, addr=0xB0_0000 + 0x1000 * number, length=128)
+    await env.wait_all(timeout_cycles=40000)
+    env.check_memory()
+    for number in range(3):
+        env.read(arid=number, addr=0xA0_0000 + 0x1000 * number, length=128)
+    await env.finish()
