@@ -478,7 +478,7 @@ module ckb_fab
   logic                  dati_drop;
   logic                  dati_chk_valid;
   logic [8*DatBytes-1:0] dati_chk_data;
-  // The header parity ends at the check; only the data parity goes on with the data.
+  // The header parity ends at the check. Only the data parity goes on with the data.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [  DatBytes-1:0] dati_chk_par;
   /* verilator lint_on UNUSEDSIGNAL */

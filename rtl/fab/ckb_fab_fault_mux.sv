@@ -15,7 +15,7 @@ module ckb_fab_fault_mux
   ckb_fault_t fault_q, fault_d;
   logic [N-1:0] pick;
 
-  // An event that waits keeps its first code and index; a repeat of it merges.
+  // A waiting event keeps its code and index, and a repeat of it merges into it.
   always_comb begin
     fault_d = '0;
     pend_d  = pend_q;

@@ -96,7 +96,7 @@ module ckb_fab_req
   end
 
   // FLIT AND PARITY
-  // Address bytes keep the parity carried from the AXI pins; every other byte gets fresh parity.
+  // Address bytes keep the parity carried from the AXI pins, and every other byte gets fresh parity.
   assign acq_flit = acq_gnt_idx ? rd_acq_flit_i : wr_acq_flit_i;
   assign acq_apar = acq_gnt_idx ? rd_acq_apar_i : wr_acq_apar_i;
 

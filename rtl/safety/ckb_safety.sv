@@ -165,7 +165,7 @@ module ckb_safety
     events[SrcTmo] = tmo_fault_q;
   end
 
-  // Lowest source index wins the event; every source sets its status bit.
+  // Every source sets its status bit, and the lowest source index wins the event.
   always_comb begin
     set_mask = '0;
     winner   = '0;
