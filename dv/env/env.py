@@ -239,6 +239,7 @@ class X1Env:
         self.status_base = 0
         self.notes = []
         self.error_domains = set()
+        self.shared_lines = set()  # lines that CPU models also write, left out of check_memory
         self.allow_pin_parity = False
         self.pins_only = False  # B and R handshakes are only counted, not checked
         self.b_cycles = []
@@ -842,7 +843,7 @@ class X1Env:
                 entry["mask"] |= line.mask
         checked = 0
         for address, entry in sorted(image.items()):
-            if entry["key"] is None:
+            if entry["key"] is None or address in self.shared_lines:
                 continue
             home = self.home.read_line(address)
             bad = [offset for offset in range(bm.LINE_BYTES)

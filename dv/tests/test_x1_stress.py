@@ -124,3 +124,50 @@ async def flow_limits_stop_aw_and_ar(dut):
         env.error(f"{accepted} long AR taken with R held back, 2 expected")
     env.r_sink.pause = False
     await env.finish()
+
+
+@cocotb.test(timeout_time=LIMIT_US * 3, timeout_unit="us")
+async def random_soak(dut):
+    env = X1Env(dut, seed=55, backpressure=0.4, gaps=0.3, home_options=dict(crd_stall=0.2))
+    await env.start()
+    rng = random.Random(55)
+    cpus = [env.add_cpu(agent) for agent in (6, 7)]
+    shared = [0x70_0000 + 64 * line for line in range(6)]
+    env.shared_lines = set(shared)
+
+    # Window 0 keeps the low 16 MiB, window 1 moves the next 16 MiB to 48 MiB
+    await env.set_window(1, bm.Window(en=True, size_log2=24, base=0x1000, target=0x3000), apply=False)
+    await env.set_window(0, bm.Window(en=True, size_log2=24, base=0, target=0))
+
+    written = []
+    for phase in range(4):
+        await env.set_dmode(rng.choice((bm.DMODE_PER_ID, bm.DMODE_PER_PORT, bm.DMODE_RELAXED)))
+        for _ in range(40):
+            cpu = rng.choice(cpus)
+            if rng.random() < 0.5:
+                cpu.write(rng.choice(shared) + 8 * rng.randrange(8), env.random_bytes(8))
+            else:
+                cpu.read(rng.choice(shared))
+        for _ in range(70):
+            draw = rng.random()
+            awid = rng.randrange(16)
+            base = rng.choice((0x20_0000, 0x120_0000)) + 0x4000 * phase + 0x400 * (awid % 8)
+            if draw < 0.5:
+                shape = random_burst(rng, base, 0x400)
+                env.write(awid=awid, strobes=random_strobes(rng, shape["length"]), **shape)
+                written.append(shape)
+            elif draw < 0.6:
+                env.write(awid=awid, addr=rng.choice(shared), length=1)
+            elif draw < 0.9:
+                env.read(arid=rng.randrange(64), **random_burst(rng, 0x60_0000, 0x8000))
+            else:
+                env.read(arid=rng.randrange(64), **random_burst(rng, 0x400_0000, 0x1000))
+        await env.wait_all()
+        env.check_memory()
+
+        # Everything written so far reads back, through its window
+        for shape in rng.sample(written, 12):
+            env.read(arid=rng.randrange(64), **shape)
+        await env.wait_all()
+    await env.fabric.wait_for(lambda: all(cpu.idle() for cpu in cpus), 20000, "CPU programs")
+    await env.finish()
