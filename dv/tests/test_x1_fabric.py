@@ -562,3 +562,36 @@ async def link_drop_with_write_ack_outstanding(dut):
     if env.home.owned_lines(0):
         env.error("bridge owns lines after its link came back")
     await env.finish(check_status=False)
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def reset_between_data_beats(dut):
+    """The bridge is reset between the two data beats of a write-line; the next write-lines pair."""
+    env = X1Env(dut, seed=85, backpressure=0, gaps=0)
+    await env.start()
+    cut = []
+    beats_at_drop = []
+
+    def on_flit(cycle, channel, what):
+        if channel == "dato" and what[1] == 0 and not cut and env.fabric.link.counts["dato"] > 6:
+            cut.append(cycle)
+            dut.rst_n.value = 0
+        if channel == "link" and not what and not beats_at_drop:
+            beats_at_drop.append(env.fabric.link.counts["dato"])
+
+    env.fabric.link.on_flit.append(on_flit)
+    for number in range(16):
+        env.write(awid=number % 4, addr=0x4D_0000 + 0x40 * number, length=2)
+    await env.fabric.wait_for(lambda: cut, 5000, "a first data beat")
+    env.log.info("reset asserted after the first data beat in cycle %d", cut[0])
+    await env.reset()
+    if not beats_at_drop or beats_at_drop[0] % 2 != 1:
+        env.error(f"the reset did not land between two data beats ({beats_at_drop} beats at the drop)")
+    applied = len(env.home.log)
+    for number in range(16):
+        env.write(awid=number % 4, addr=0x4D_1000 + 0x40 * number, length=2)
+    await env.wait_all()
+    if len(env.home.log) != applied + 16:
+        env.error(f"{len(env.home.log) - applied} write-lines after the reset, 16 expected")
+    env.check_memory()
+    await env.finish()
