@@ -1,4 +1,4 @@
-// Directed testbench for the fabric port: link, credits, class priority, parity and injection.
+// Unit testbench of the fabric port with a fabric model and engine models.
 module tb_fab;
   timeunit 1ns; timeprecision 1ps;
 

@@ -1,4 +1,4 @@
-// Testbench for the safety unit: fault collection against a reference model, injection, watchdog.
+// Unit testbench of the safety unit with reference models of fault collection and watchdog rules.
 module tb_safety;
   timeunit 1ns; timeprecision 1ps;
 
