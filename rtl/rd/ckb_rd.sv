@@ -616,13 +616,14 @@ module ckb_rd
   assign fault_o[0] = rob_fault_q;
 
   // FLUSH STATUS
+  // A piece still in the input slice can issue a read-once, so it holds the flush open.
   logic flush_done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flush_done_q <= 1'b0;
     end else begin
-      flush_done_q <= flush_q && !waiting;
+      flush_done_q <= flush_q && !waiting && !piece_valid;
     end
   end
 
