@@ -104,6 +104,8 @@ module ckb_fe_ax
   logic [BurstBeatW-1:0] retire_beats;
   logic [LineCntW-1:0] retire_lines;
 
+  `include "ckb_assert.svh"
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       run_q <= 1'b0;
@@ -142,6 +144,8 @@ module ckb_fe_ax
     assign retire = retire_i;
     assign retire_beats = retire_beats_i;
     assign retire_lines = retire_lines_i;
+
+    `CKB_ASSERT(a_retire_lines_counted, retire |-> (retire_lines <= lines_q))
   end else begin : g_retire_read
     logic unused_retire;
     assign unused_retire = retire_i ^ (^retire_beats_i) ^ (^retire_lines_i);
@@ -311,9 +315,12 @@ module ckb_fe_ax
   assign out_o = out_q;
   assign fault_o = fault_q;
 
-  `include "ckb_assert.svh"
   `CKB_ASSERT_HANDSHAKE(a_out, out_valid_o, out_ready_i, out_o)
   `CKB_ASSERT(a_beats_limit, beats_q <= WBeatCntW'(FlowBeatMax))
+  `CKB_ASSERT(a_beats_no_underflow, beat_done_i |-> (beats_q != '0))
+  `CKB_ASSERT(a_lines_no_underflow, close_i |-> (lines_q != '0))
+  `CKB_ASSERT(a_retire_counted, retire |-> (WBeatCntW'(retire_beats) <= beats_q))
+  `CKB_ASSERT(a_lines_need_beats, (beats_q == '0) |-> (lines_q == '0))
   `CKB_ASSERT(a_no_ready_in_reset, !run_q |-> !ready_o)
   `CKB_ASSERT_KNOWN(a_fault_known, fault_o.valid)
 
