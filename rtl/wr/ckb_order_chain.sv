@@ -1,6 +1,7 @@
 // Ordering domains, sequence numbers, chain links and head tokens of the write trackers.
 module ckb_order_chain
   import ckb_pkg::*;
+  import ckb_wr_pkg::*;
 #(
     parameter  int unsigned NumPorts = 1,
     parameter  int unsigned NumTrk   = NumWrTrk,
@@ -34,12 +35,15 @@ module ckb_order_chain
     output logic [ NumTrk-1:0] head_o,
 
     // FAILED DOMAINS
-    input  logic              fail_a_valid_i,
+    input  logic              fail_a_valid_i,         // dropped entry
     input  logic [  DomW-1:0] fail_a_dom_i,
-    input  logic              fail_b_valid_i,
+    input  logic [  SeqW-1:0] fail_a_tag_i,
+    input  logic              fail_b_valid_i,         // line ended unwritten in the commit stage
     input  logic [  DomW-1:0] fail_b_dom_i,
+    input  logic [  SeqW-1:0] fail_b_tag_i,
     input  logic [NumDom-1:0] fail_clr_i,
-    output logic [NumDom-1:0] failed_o
+    output logic [NumDom-1:0] failed_o,
+    output logic [  SeqW-1:0] fail_tag_o    [NumDom]
 );
 
   // DOMAIN MAP
@@ -134,14 +138,33 @@ module ckb_order_chain
   assign head_o = head_q;
 
   // FAILED DOMAINS
+  // A failure covers the line that caused it and every younger line of the domain, by line tag,
+  // so older lines still waiting for the head are written. Tags do not advance while the domain
+  // is failed, because new writes of a failed domain take no tracker.
+  logic [SeqW-1:0] fail_tag_q[NumDom];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       failed_q <= '0;
+      for (int unsigned d = 0; d < NumDom; d++) begin
+        fail_tag_q[d] <= '0;
+      end
     end else begin
       for (int unsigned d = 0; d < NumDom; d++) begin
-        if ((fail_a_valid_i && (fail_a_dom_i == DomW'(d))) ||
-            (fail_b_valid_i && (fail_b_dom_i == DomW'(d)))) begin
-          failed_q[d] <= 1'b1;
+        logic set_a, set_b;
+        logic [SeqW-1:0] first_tag;
+        set_a = fail_a_valid_i && (fail_a_dom_i == DomW'(d));
+        set_b = fail_b_valid_i && (fail_b_dom_i == DomW'(d));
+        first_tag = fail_tag_q[d];
+        if (set_a && (!failed_q[d] || tag_older(fail_a_tag_i, first_tag))) begin
+          first_tag = fail_a_tag_i;
+        end
+        if (set_b && ((!failed_q[d] && !set_a) || tag_older(fail_b_tag_i, first_tag))) begin
+          first_tag = fail_b_tag_i;
+        end
+        if (set_a || set_b) begin
+          failed_q[d]   <= 1'b1;
+          fail_tag_q[d] <= first_tag;
         end else if (fail_clr_i[d]) begin
           failed_q[d] <= 1'b0;
         end
@@ -149,7 +172,8 @@ module ckb_order_chain
     end
   end
 
-  assign failed_o = failed_q;
+  assign failed_o   = failed_q;
+  assign fail_tag_o = fail_tag_q;
 
   `include "ckb_assert.svh"
   // The linter takes the disable clause of these assertions for a synchronous use of the reset

@@ -122,6 +122,10 @@ module ckb_wr
   logic pass_valid;
   logic [TrkIdxW-1:0] pass_trk;
   logic [NumTrk-1:0] head;
+  logic [SeqW-1:0] dom_fail_tag[NumDom];
+  logic [SeqW-1:0] alloc_fail_tag, commit_fail_tag;
+  logic pick_valid, done_valid, done_end;
+  logic [TrkIdxW-1:0] pick_idx, done_idx;
   logic alloc_fail_valid, commit_fail_valid;
   logic [DomW-1:0] alloc_fail_dom, commit_fail_dom;
 
@@ -149,10 +153,13 @@ module ckb_wr
       .head_o          (head),
       .fail_a_valid_i  (alloc_fail_valid),
       .fail_a_dom_i    (alloc_fail_dom),
+      .fail_a_tag_i    (alloc_fail_tag),
       .fail_b_valid_i  (commit_fail_valid),
       .fail_b_dom_i    (commit_fail_dom),
+      .fail_b_tag_i    (commit_fail_tag),
       .fail_clr_i      (dom_fail_clr_i),
-      .failed_o        (dom_failed_o)
+      .failed_o        (dom_failed_o),
+      .fail_tag_o      (dom_fail_tag)
   );
 
   // INTAKE
@@ -195,6 +202,7 @@ module ckb_wr
       .link_ordered_o   (link_ordered),
       .fail_valid_o     (alloc_fail_valid),
       .fail_dom_o       (alloc_fail_dom),
+      .fail_tag_o       (alloc_fail_tag),
       .dom_failed_i     (dom_failed_o),
       .info_i           (info),
       .busy_i           (trk_busy),
@@ -229,8 +237,6 @@ module ckb_wr
   // TRACKER TABLE
   logic grant_unexpected;
   logic [NumTrk-1:0] snp_hit, snp_giveup;
-  logic pick_valid, done_valid, done_end;
-  logic [TrkIdxW-1:0] pick_idx, done_idx;
   logic [NumTrk-1:0] rdy_write, rdy_rel, rdy_retry, rdy_silent, urgent;
   logic trk_quiet;
   logic trk_to_valid, trk_to_ack;
@@ -252,6 +258,7 @@ module ckb_wr
       .merge_done_i      (merge_done),
       .head_i            (head),
       .dom_failed_i      (dom_failed_o),
+      .dom_fail_tag_i    (dom_fail_tag),
       .grant_valid_i     (grant_valid),
       .grant_idx_i       (TrkIdxW'(rsp_flit_q.txn)),
       .grant_err_i       (rsp_flit_q.err),
@@ -355,7 +362,9 @@ module ckb_wr
       .line_end_o     (line_end),
       .fail_valid_o   (commit_fail_valid),
       .fail_dom_o     (commit_fail_dom),
+      .fail_tag_o     (commit_fail_tag),
       .dom_failed_i   (dom_failed_o),
+      .dom_fail_tag_i (dom_fail_tag),
       .par_fault_o    (par_fault),
       .par_fault_idx_o(par_fault_idx),
       .wack_valid_i   (wack_taken),

@@ -29,6 +29,7 @@ module ckb_wr_alloc
     output logic               link_ordered_o,
     output logic               fail_valid_o,
     output logic [   DomW-1:0] fail_dom_o,
+    output logic [   SeqW-1:0] fail_tag_o,
     input  logic [ NumDom-1:0] dom_failed_i,
 
     // TRACKER TABLE
@@ -294,6 +295,7 @@ module ckb_wr_alloc
 
   assign fail_valid_o = do_simple && e2_ordered_q && (e2_q.kind != WL_NULL);
   assign fail_dom_o = e2_dom_q;
+  assign fail_tag_o = e2_seq_q;
 
   // BURST TABLE
   logic merge_other;

@@ -49,7 +49,9 @@ module ckb_wr_commit
     output ckb_line_end_t               line_end_o,
     output logic                        fail_valid_o,
     output logic          [   DomW-1:0] fail_dom_o,
+    output logic          [   SeqW-1:0] fail_tag_o,
     input  logic          [ NumDom-1:0] dom_failed_i,
+    input  logic          [   SeqW-1:0] dom_fail_tag_i [NumDom],
     output logic                        par_fault_o,
     output logic          [TrkIdxW-1:0] par_fault_idx_o,
 
@@ -221,7 +223,9 @@ module ckb_wr_commit
   assign decide = b_q.valid && b_phase_q;
   assign lost = !link_up_i || link_lost_i;
   assign par_err = decide && (b_q.kind == OPK_WRITE) && ((lane_bad0 != '0) || (lane_bad1 != '0));
-  assign dom_fail = b_q.info.ordered && dom_failed_i[b_q.info.domain];
+  assign dom_fail = b_q.info.ordered && dom_failed_i[b_q.info.domain] && !tag_older(
+      b_q.info.tag, dom_fail_tag_i[b_q.info.domain]
+  );
   assign written = decide && (b_q.kind == OPK_WRITE) && !par_err && !dom_fail && !lost;
   assign send_rel = decide && !lost && (b_q.kind != OPK_SILENT);
 
@@ -241,6 +245,7 @@ module ckb_wr_commit
 
   assign fail_valid_o = line_end_o.valid && !written && b_q.info.ordered;
   assign fail_dom_o = b_q.info.domain;
+  assign fail_tag_o = b_q.info.tag;
   assign par_fault_o = par_err;
   assign par_fault_idx_o = b_q.trk;
 

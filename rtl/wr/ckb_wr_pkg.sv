@@ -56,6 +56,13 @@ package ckb_wr_pkg;
     logic [SeqW-1:0] seq;  // sequence number of the write-line
   } ckb_line_end_t;
 
+  // Line tags of one domain are compared within half their range
+  function automatic logic tag_older(input logic [SeqW-1:0] tag, input logic [SeqW-1:0] ref_tag);
+    logic [SeqW-1:0] diff;
+    diff = ref_tag - tag;
+    return (diff != '0) && !diff[SeqW-1];
+  endfunction
+
   // Buffer row: mask, lane parity, data
   localparam int unsigned RowDataLsb = 0;
   localparam int unsigned RowParLsb = HalfW;

@@ -25,6 +25,7 @@ module ckb_wr_trk
     // CHAIN AND DOMAINS
     input logic [NumTrk-1:0] head_i,
     input logic [NumDom-1:0] dom_failed_i,
+    input logic [  SeqW-1:0] dom_fail_tag_i[NumDom],
 
     // GRANT
     input  logic               grant_valid_i,
@@ -106,7 +107,10 @@ module ckb_wr_trk
 
   for (genvar t = 0; t < NumTrk; t++) begin : g_view
     assign fail_any[t] = fail_q[t] || flush_i ||
-        (info_q[t].ordered && dom_failed_i[info_q[t].domain]);
+        (info_q[t].ordered && dom_failed_i[info_q[t].domain] &&
+         !tag_older(
+        info_q[t].tag, dom_fail_tag_i[info_q[t].domain]
+    ));
     assign busy_o[t] = (state_q[t] != TRK_IDLE);
     assign info_o[t] = info_q[t];
     assign freed_o[t] = done_valid_i && done_end_i && (done_idx_i == TrkIdxW'(t));

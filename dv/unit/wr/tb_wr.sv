@@ -212,6 +212,7 @@ module tb_wr;
   int bursts_made;
   int failed_bursts;
   bit dom_hold[NumDom];
+  int dom_fail_from[NumDom];  // oldest burst a failure of the domain may reach
   int bursts_done;
   int writes_seen;
   int merged_seen;
@@ -295,7 +296,10 @@ module tb_wr;
         w = make_line(entry, burst, id, '0, WL_DROP, 1'b1, 1'b1);
         w.resp = chance(50) ? AXI_RESP_DECERR : AXI_RESP_SLVERR;
         binfo.resp = w.resp;
-        if (dmode != DMODE_RELAXED) dom_hold[dom_of(id)] = 1'b1;
+        if (dmode != DMODE_RELAXED) begin
+          dom_hold[dom_of(id)] = 1'b1;
+          if (burst < dom_fail_from[dom_of(id)]) dom_fail_from[dom_of(id)] = burst;
+        end
         ents[entry] = '{burst, id, dom_of(id), (dmode != DMODE_RELAXED), 1'b0, '0, '0, 1'b0, 1'b0};
         binfo.entries.push_back(entry);
         bursts[burst] = binfo;
@@ -306,7 +310,10 @@ module tb_wr;
       tail_drop = chance(tail_drop_pct);
       if (tail_drop) begin
         binfo.resp = AXI_RESP_SLVERR;
-        if (dmode != DMODE_RELAXED) dom_hold[dom_of(id)] = 1'b1;
+        if (dmode != DMODE_RELAXED) begin
+          dom_hold[dom_of(id)] = 1'b1;
+          if (burst < dom_fail_from[dom_of(id)]) dom_fail_from[dom_of(id)] = burst;
+        end
       end
       if (chance(merge_pct) && (last_line_of_id[id] >= 0)) begin
         line = LineAddrW'(last_line_of_id[id]);
@@ -429,13 +436,17 @@ module tb_wr;
     for (int i = 0; i < 64; i++) begin
       for (int k = 0; k < b_expect[i].size(); k++) bursts[b_expect[i][k]].exposed = 1'b1;
     end
+    for (int d = 0; d < NumDom; d++) dom_fail_from[d] = 0;
   endtask
 
   task automatic expose_line(int line);
     for (int d = 0; d < NumDom; d++) begin
       for (int k = 0; k < dom_pend[d].size(); k++) begin
-        if (int'(ents[dom_pend[d][k]].line) == line)
+        if (int'(ents[dom_pend[d][k]].line) == line) begin
           bursts[ents[dom_pend[d][k]].burst].exposed = 1'b1;
+          if (ents[dom_pend[d][k]].burst < dom_fail_from[d])
+            dom_fail_from[d] = ents[dom_pend[d][k]].burst;
+        end
       end
     end
   endtask
@@ -947,13 +958,17 @@ module tb_wr;
       dom_fail_clr <= '0;
       for (int i = 0; i < 64; i++) begin
         for (int k = 0; k < b_expect[i].size(); k++) begin
-          if (dom_failed[bursts[b_expect[i][k]].dom]) bursts[b_expect[i][k]].exposed = 1'b1;
+          if (dom_failed[bursts[b_expect[i][k]].dom] &&
+              (b_expect[i][k] >= dom_fail_from[bursts[b_expect[i][k]].dom])) begin
+            bursts[b_expect[i][k]].exposed = 1'b1;
+          end
         end
       end
       for (int d = 0; d < NumDom; d++) begin
         if ((dom_failed[d] || dom_hold[d]) && !dom_busy(d)) begin
           dom_fail_clr[d] <= 1'b1;
           dom_hold[d] = 1'b0;
+          dom_fail_from[d] = 1 << 30;
         end
       end
       if (obs_b.valid) obs_count++;
@@ -1138,6 +1153,7 @@ module tb_wr;
     dat_credit = dat_pool;
     for (int t = 0; t < 256; t++) tag_owner[t] = -1;
     for (int i = 0; i < 64; i++) last_line_of_id[i] = -1;
+    for (int d = 0; d < NumDom; d++) dom_fail_from[d] = 1 << 30;
     for (int l = 0; l < NumLines; l++) begin
       owner[l] = OWN_NONE;
       snoop_out[l] = 1'b0;
