@@ -296,6 +296,7 @@ class X1Env:
         await ClockCycles(dut.clk, reset_cycles)
         dut.rst_n.value = 1
         self.in_reset = False
+        self.last_progress = self.fabric.now()
         self.monitor_task = cocotb.start_soon(self._monitor())
         if link:
             await self.fabric.link_up(timeout_cycles=500)
@@ -371,6 +372,7 @@ class X1Env:
         await ClockCycles(self.dut.clk, cycles)
         self.dut.rst_n.value = 1
         self.in_reset = False
+        self.last_progress = self.fabric.now()
         if link_up:
             await self.fabric.link_up(timeout_cycles=500)
 
