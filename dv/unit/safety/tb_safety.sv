@@ -452,6 +452,11 @@ module tb_safety;
   // Random write-lines, write-acks and B responses over eight domains, mostly legal, with
   // planted skips, swapped acks and early B responses. The expected FC_WDOG events come from
   // the watchdog rules kept here, and are compared with the events at the fault pins in order.
+  typedef struct {
+    int seq;
+    int slot;
+  } line_t;
+
   int m_started[64];
   int m_commit[64];
   int m_ack[64];
@@ -471,10 +476,6 @@ module tb_safety;
   end
 
   task automatic test_watchdog_random(input int cycles);
-    typedef struct {
-      int seq;
-      int slot;
-    } line_t;
     line_t sent[8][$];  // write-lines of a domain awaiting their ack, in send order
     int next_seq[8];
     int burst_slot[8];
