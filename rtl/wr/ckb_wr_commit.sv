@@ -211,6 +211,7 @@ module ckb_wr_commit
   assign pass_trk_o = a_q.trk;
 
   // DECIDE
+  logic [SeqW-1:0] issue_seq_q[NumDom];
   logic decide;
   logic [HalfBytes-1:0] lane_bad0, lane_bad1;
   logic par_err, dom_fail, lost, written, send_rel;
@@ -252,7 +253,6 @@ module ckb_wr_commit
   // SEQUENCE NUMBERS
   // A write-line takes the next number of its domain when it leaves, so lines that end unwritten
   // leave no gap in what the home sees.
-  logic [SeqW-1:0] issue_seq_q[NumDom];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
