@@ -522,3 +522,26 @@ class FabricAgent:
         for index, name in enumerate(("fab_dati_hdr_i", "fab_dati_hpar_i", "fab_dati_data_i", "fab_dati_dpar_i")):
             self.inp[name].value = 0 if beat is None else beat[index]
 
+
+class FlitLog:
+    """Keeps every fabric message with its cycle on the pins, for checks on the order of events."""
+
+    def __init__(self, agent):
+        self.agent = agent
+        self.flits = []
+        self.srsp_credit = {}  # (snoop tag, cycle) -> an SRSP credit was held when the snoop left
+        agent.link.on_flit.append(self._seen)
+
+    def _seen(self, cycle, channel, what):
+        self.flits.append((cycle, channel, what))
+        if channel == "snp":
+            self.srsp_credit[(what.txn, cycle)] = self.agent.link.held["srsp"] > 0
+
+    def messages(self, channel, op=None, line=None):
+        found = []
+        for cycle, seen, what in self.flits:
+            if seen != channel or not hasattr(what, "op"):
+                continue
+            if (op is None or what.op == op) and (line is None or what.line == line):
+                found.append((cycle, what))
+        return found

@@ -104,13 +104,15 @@ class HomeModel:
         credit_loop=60,
         snoop_latency=4,
         req_credits=32,
+        rel_credits=None,
         dato_credits=64,
         srsp_credits=16,
         crd_stall=0.0,
         jitter=0,
         to_latency=None,
     ):
-        if max(req_credits, dato_credits, srsp_credits) > 64:
+        rel_credits = req_credits if rel_credits is None else rel_credits
+        if max(req_credits, rel_credits, dato_credits, srsp_credits) > 64:
             raise ValueError("a bridge credit pool counts to 64")
         self.seed = seed
         self.rng = random.Random(seed)
@@ -118,7 +120,7 @@ class HomeModel:
         self.from_latency = round_trip - self.to_latency
         self.snoop_latency = snoop_latency
         self.credit_loop = credit_loop
-        self.grants = {"acq": req_credits, "rel": req_credits, "dato": dato_credits, "srsp": srsp_credits}
+        self.grants = {"acq": req_credits, "rel": rel_credits, "dato": dato_credits, "srsp": srsp_credits}
         self.crd_stall = crd_stall
         self.jitter = jitter
         self.now = 0
