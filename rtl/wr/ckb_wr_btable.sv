@@ -67,9 +67,11 @@ module ckb_wr_btable
   logic [SlotIdxW-1:0] key_tail_q[NumDom];
 
   logic [NumPorts-1:0] b_fire;
-  logic pass_valid;
-  logic [SlotIdxW-1:0] pass_slot;
+  logic obs_valid;
+  logic [SlotIdxW-1:0] obs_slot;
   logic [NumSlots-1:0] freed;
+  logic [NumSlots-1:0] passing;  // B order token moves on this cycle
+  logic [NumDom-1:0] tail_passing;
   logic evt_first;
   logic [DomW-1:0] evt_key;
   logic evt_tail_live;
@@ -90,8 +92,7 @@ module ckb_wr_btable
 
   assign evt_first = evt_i.valid && evt_i.first;
   assign evt_key = (NumPorts > 1) ? {evt_i.port, evt_i.id[3:0]} : DomW'(evt_i.id);
-  assign evt_tail_live = key_tail_valid_q[evt_key] &&
-      !(pass_valid && (pass_slot == key_tail_q[evt_key]));
+  assign evt_tail_live = key_tail_valid_q[evt_key] && !tail_passing[evt_key];
 
   // PER SLOT
   for (genvar s = 0; s < NumSlots; s++) begin : g_slot
@@ -112,7 +113,7 @@ module ckb_wr_btable
     assign force_mw = force_i && mw_q[s];
     assign open_dec = 2'(end_hit) + 2'(end_mw || wack_mw || force_mw);
     assign unexpected[s] = wack_valid_i && (wack_slot_i == WrSlotW'(s)) && !wack_hit;
-    assign freed[s] = pass_valid && (pass_slot == SlotIdxW'(s));
+    assign freed[s] = obs_valid && (obs_slot == SlotIdxW'(s));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -217,6 +218,21 @@ module ckb_wr_btable
   assign wack_unexpected_o = (|unexpected) && !forced_q && !force_i;
 
   // CHAIN PER ID
+  // The token passes when a B is loaded into its port's output register, so the next B of the
+  // same ID can follow in the cycle after the handshake.
+  always_comb begin
+    passing = '0;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      if (b_sel_load[p]) begin
+        passing[b_sel_idx[p]] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar k = 0; k < NumDom; k++) begin : g_tail_passing
+    assign tail_passing[k] = key_tail_valid_q[k] && passing[key_tail_q[k]];
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       key_tail_valid_q <= '0;
@@ -230,7 +246,7 @@ module ckb_wr_btable
       end
     end else begin
       for (int unsigned k = 0; k < NumDom; k++) begin
-        if (pass_valid && key_tail_valid_q[k] && (key_tail_q[k] == pass_slot)) begin
+        if (tail_passing[k]) begin
           key_tail_valid_q[k] <= 1'b0;
         end
       end
@@ -243,7 +259,7 @@ module ckb_wr_btable
           head_q[s] <= !evt_tail_live;
           pred_valid_q[s] <= evt_tail_live;
           pred_q[s] <= key_tail_q[evt_key];
-        end else if (pred_valid_q[s] && pass_valid && (pred_q[s] == pass_slot)) begin
+        end else if (pred_valid_q[s] && passing[pred_q[s]]) begin
           head_q[s] <= 1'b1;
           pred_valid_q[s] <= 1'b0;
         end
@@ -278,7 +294,8 @@ module ckb_wr_btable
         .valid_o  (cand_any)
     );
 
-    assign b_sel_load[p] = cand_any && (!b_valid_q[p] || b_fire[p]) && !obs_pend_q[p];
+    assign b_sel_load[p] = cand_any && (!b_valid_q[p] || b_fire[p]) &&
+        !(obs_pend_q[p] && !obs_take[p]);
     assign b_fire[p] = b_valid_q[p] && b_ready_i[p];
     assign resp = decerr_q[b_slot_q[p]] ? AXI_RESP_DECERR :
         (err_q[b_slot_q[p]] ? AXI_RESP_SLVERR : AXI_RESP_OKAY);
@@ -329,12 +346,12 @@ module ckb_wr_btable
     end
   end
 
-  assign pass_valid = |obs_take;
-  assign pass_slot  = obs_slot_q[obs_port];
+  assign obs_valid = |obs_take;
+  assign obs_slot  = obs_slot_q[obs_port];
 
   always_comb begin
     obs_b_o = '0;
-    obs_b_o.valid = pass_valid;
+    obs_b_o.valid = obs_valid;
     obs_b_o.domain = obs_key_q[obs_port];
     obs_b_o.txn = TxnW'(obs_slot_q[obs_port]);
     obs_b_o.err = (obs_resp_q[obs_port] != AXI_RESP_OKAY);

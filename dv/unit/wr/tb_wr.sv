@@ -1051,7 +1051,7 @@ module tb_wr;
         srsp_ready_pct = 70;
         crd_loop = 60;
       end
-      "perf": begin
+      "perf", "perf1": begin
         // one ID, full unshared lines, a 60-cycle round trip and a 60-cycle credit loop
         num_bursts = 60;
         num_ids = 1;
@@ -1069,6 +1069,11 @@ module tb_wr;
         rel_ready_pct = 100;
         dat_ready_pct = 100;
         crd_loop = 60;
+        if (test_name == "perf1") begin
+          // one line a burst, which costs a burst slot and a B per line
+          num_bursts = 500;
+          lines_max  = 1;
+        end
       end
       "retry": begin
         // few retries and many snoops, so the final get-ownership waits for the head
@@ -1217,7 +1222,7 @@ module tb_wr;
         "wr %s: bursts %0d (%0d failed), write-lines %0d, merged %0d, snoops %0d, returned %0d",
         test_name, bursts_done, failed_bursts, writes_seen, merged_seen, snoops_sent,
         returned_seen);
-    if (test_name == "perf") begin
+    if ((test_name == "perf") || (test_name == "perf1")) begin
       real rate;
       rate = real'(writes_seen) / real'(perf_last - perf_first + 1);
       $display(
