@@ -64,8 +64,11 @@ module ckb_fe_ax
     logic [AddrW-1:0] addr;
   } xfer_t;
 
-  // Counts taken at the pins travel beside the transfer, out of reach of the injected flip
+  // Check results and the counts taken at the pins travel beside the transfer. The counts are
+  // out of reach of the injected flip.
   typedef struct packed {
+    logic mute;  // ID, LEN or shape byte bad
+    logic attr_bad;  // address, cache or protection byte bad
     logic [BurstBeatW-1:0] beats;
     logic [LineCntW-1:0] lines;
     xfer_t xfer;
@@ -75,10 +78,14 @@ module ckb_fe_ax
   logic [WBeatCntW-1:0] beats_q;
   logic [LineCntW-1:0] lines_q;
   logic room, take_pin;
+  xfer_t pin_xfer;
   slot_t pin_slot, head_slot;
   logic  slice_ready;
   logic  head_valid;
+  // Control parity is spent at the pin check
+  /* verilator lint_off UNUSEDSIGNAL */
   xfer_t head;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic inj_hit, inj_fired_q;
   logic accept;
 
@@ -89,7 +96,8 @@ module ckb_fe_ax
   ckb_burst_e walked_burst;
   logic [AddrBytes-1:0] addr_bad;
   logic [AxiCtlBytes-1:0] ctl_bad;
-  logic mute, attr_bad, miss, shape_bad;
+  logic mute, miss, shape_bad;
+  ckb_fault_t miss_fault_q, miss_fault_d, pin_fault_q, pin_fault_d;
 
   logic [NumWin-1:0] win_hit;
   logic [$clog2(NumWin)-1:0] win_sel;
@@ -99,7 +107,6 @@ module ckb_fe_ax
 
   logic out_valid_q;
   ckb_fe_ax_t out_q, out_d;
-  ckb_fault_t fault_q, fault_d;
   logic retire;
   logic [BurstBeatW-1:0] retire_beats;
   logic [LineCntW-1:0] retire_lines;
@@ -154,14 +161,46 @@ module ckb_fe_ax
     assign retire_lines = '0;
   end
 
+  // INJECTION
+  // The flip and the parity check act as the transfer enters the pin register, so a burst that
+  // waits in the slice is reported at once.
+  assign inj_hit = inj_i.armed && (inj_i.point == InjPoint) && !inj_fired_q;
+  assign inj_fire_o = inj_hit && take_pin;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inj_fired_q <= 1'b0;
+    end else if (!inj_i.armed) begin
+      inj_fired_q <= 1'b0;
+    end else if (inj_fire_o) begin
+      inj_fired_q <= 1'b1;
+    end
+  end
+
+  assign pin_xfer = '{
+          ctl_par: ctl_par_i,
+          addr_par: addr_par_i,
+          ctl:
+          axi_ctl_bytes
+          (
+              AxiIdW'(id_i), len_i, size_i, burst_i, lock_i, cache_i, qos_i, prot_i
+          ),
+          addr: addr_i
+      };
+
+  // PARITY CHECK
+  for (genvar b = 0; b < AddrBytes; b++) begin : g_addr_chk
+    assign addr_bad[b] = par_bad(pin_slot.xfer.addr[8*b+:8], pin_slot.xfer.addr_par[b]);
+  end
+  for (genvar b = 0; b < AxiCtlBytes; b++) begin : g_ctl_chk
+    assign ctl_bad[b] = par_bad(pin_slot.xfer.ctl[8*b+:8], pin_slot.xfer.ctl_par[b]);
+  end
+
   // PIN SLICE
   always_comb begin
-    pin_slot.xfer = '{
-        ctl_par: ctl_par_i,
-        addr_par: addr_par_i,
-        ctl: axi_ctl_bytes(AxiIdW'(id_i), len_i, size_i, burst_i, lock_i, cache_i, qos_i, prot_i),
-        addr: addr_i
-    };
+    pin_slot.xfer = inj_hit ? (pin_xfer ^ (XferW'(1) << inj_i.bit_idx)) : pin_xfer;
+    pin_slot.mute = ctl_bad[CtlParId] || ctl_bad[CtlParLen] || ctl_bad[CtlParShape];
+    pin_slot.attr_bad = (|addr_bad) || ctl_bad[CtlParAttr] || ctl_bad[CtlParProt];
     pin_slot.beats = BurstBeatW'(len_i) + 1'b1;
     pin_slot.lines = '0;
     if (IsWrite) begin
@@ -186,38 +225,15 @@ module ckb_fe_ax
   assign accept = head_valid && (!out_valid_q || out_ready_i);
   assign mute_taken_o = accept && mute;
 
-  // INJECTION
-  assign inj_hit = inj_i.armed && (inj_i.point == InjPoint) && !inj_fired_q;
-  assign head = inj_hit ? (head_slot.xfer ^ (XferW'(1) << inj_i.bit_idx)) : head_slot.xfer;
-  assign inj_fire_o = inj_hit && accept;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inj_fired_q <= 1'b0;
-    end else if (!inj_i.armed) begin
-      inj_fired_q <= 1'b0;
-    end else if (inj_fire_o) begin
-      inj_fired_q <= 1'b1;
-    end
-  end
-
-  // PARITY CHECK
+  // HEAD FIELDS
+  assign head = head_slot.xfer;
+  assign mute = head_slot.mute;
   assign head_id = head.ctl[0+:AxiIdW];
   assign head_len = head.ctl[8+:AxiLenW];
   assign head_burst = head.ctl[16+:2];
   assign head_size = head.ctl[18+:3];
   assign walked_size = walk_size(head_size, 3'(BusLog2));
   assign walked_burst = walk_burst(head_burst, head_len);
-
-  for (genvar b = 0; b < AddrBytes; b++) begin : g_addr_chk
-    assign addr_bad[b] = par_bad(head.addr[8*b+:8], head.addr_par[b]);
-  end
-  for (genvar b = 0; b < AxiCtlBytes; b++) begin : g_ctl_chk
-    assign ctl_bad[b] = par_bad(head.ctl[8*b+:8], head.ctl_par[b]);
-  end
-
-  assign mute = ctl_bad[CtlParId] || ctl_bad[CtlParLen] || ctl_bad[CtlParShape];
-  assign attr_bad = (|addr_bad) || ctl_bad[CtlParAttr] || ctl_bad[CtlParProt];
 
   // WINDOWS
   for (genvar w = 0; w < NumWin; w++) begin : g_win
@@ -268,40 +284,56 @@ module ckb_fe_ax
     };
     if (mute) begin
       out_d.act = ACT_MUTE;
-    end else if (attr_bad || miss || shape_bad || safe_i) begin
+    end else if (head_slot.attr_bad || miss || shape_bad || safe_i) begin
       out_d.act  = ACT_SKIP;
       out_d.resp = (miss && !safe_i) ? AXI_RESP_DECERR : AXI_RESP_SLVERR;
     end
   end
 
+  // FAULTS
+  // A parity fault is reported as the transfer enters the pin register, and a window miss when
+  // the burst is decoded. A miss that meets a parity fault waits in its own register.
   always_comb begin
-    fault_d = '{valid: 1'b0, code: FC_NONE, index: 8'(PortIdx)};
-    if (accept) begin
-      if (mute) begin
-        fault_d.valid = 1'b1;
-        fault_d.code  = CtlCode;
-      end else if (attr_bad) begin
-        fault_d.valid = 1'b1;
-        fault_d.code  = AddrCode;
-      end else if (miss) begin
-        fault_d.valid = 1'b1;
-        fault_d.code  = FC_WIN_MISS;
-      end
+    pin_fault_d = '{valid: 1'b0, code: FC_NONE, index: 8'(PortIdx)};
+    if (take_pin && pin_slot.mute) begin
+      pin_fault_d.valid = 1'b1;
+      pin_fault_d.code  = CtlCode;
+    end else if (take_pin && pin_slot.attr_bad) begin
+      pin_fault_d.valid = 1'b1;
+      pin_fault_d.code  = AddrCode;
     end
   end
+
+  always_comb begin
+    miss_fault_d = miss_fault_q;
+    if (pin_fault_q.valid == 1'b0) begin
+      miss_fault_d.valid = 1'b0;
+    end
+    if (accept && miss && !mute && !head_slot.attr_bad) begin
+      miss_fault_d = '{valid: 1'b1, code: FC_WIN_MISS, index: 8'(PortIdx)};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pin_fault_q  <= '0;
+      miss_fault_q <= '0;
+    end else begin
+      pin_fault_q  <= pin_fault_d;
+      miss_fault_q <= miss_fault_d;
+    end
+  end
+
+  assign fault_o = pin_fault_q.valid ? pin_fault_q : miss_fault_q;
 
   // CHECKED BURST REGISTER
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
-      fault_q <= '0;
-    end else begin
-      if (accept) begin
-        out_valid_q <= 1'b1;
-      end else if (out_ready_i) begin
-        out_valid_q <= 1'b0;
-      end
-      fault_q <= fault_d;
+    end else if (accept) begin
+      out_valid_q <= 1'b1;
+    end else if (out_ready_i) begin
+      out_valid_q <= 1'b0;
     end
   end
 
@@ -313,7 +345,6 @@ module ckb_fe_ax
 
   assign out_valid_o = out_valid_q;
   assign out_o = out_q;
-  assign fault_o = fault_q;
 
   `CKB_ASSERT_HANDSHAKE(a_out, out_valid_o, out_ready_i, out_o)
   `CKB_ASSERT(a_beats_limit, beats_q <= WBeatCntW'(FlowBeatMax))

@@ -59,16 +59,27 @@ module ckb_fe_wline
     logic [DataW-1:0] data;
   } beat_t;
 
-  logic run_q;
-  logic slice_ready;
-  logic head_valid;
-  xfer_t head_raw, head;
+  // The check result travels beside the beat through the pin slice
+  typedef struct packed {
+    logic  bad;
+    xfer_t xfer;
+  } slot_t;
+
+  logic  run_q;
+  logic  slice_ready;
+  logic  head_valid;
+  xfer_t pin_xfer;
+  slot_t pin_slot, head_slot;
+  // Strobe and WLAST parity are spent at the pin check
+  /* verilator lint_off UNUSEDSIGNAL */
+  xfer_t head;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic inj_hit, inj_fired_q;
   logic take;
 
   logic [StrbW-1:0] data_bad;
   logic [StrbW/8-1:0] strb_bad;
-  logic head_bad;
+  logic pin_bad;
 
   logic beat_valid_q;
   logic beat_bad_q;
@@ -101,24 +112,13 @@ module ckb_fe_wline
   end
 
   assign wready_o = slice_ready && run_q;
-
-  ckb_skid #(
-      .Width(XferW)
-  ) u_slice (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (wvalid_i && wready_o),
-      .in_ready_o (slice_ready),
-      .in_data_i  ({wlast_par_i, wstrb_par_i, wdata_par_i, wlast_i, wstrb_i, wdata_i}),
-      .out_valid_o(head_valid),
-      .out_ready_i(take),
-      .out_data_o (head_raw)
-  );
+  assign pin_xfer = {wlast_par_i, wstrb_par_i, wdata_par_i, wlast_i, wstrb_i, wdata_i};
 
   // INJECTION
+  // The flip and the parity check act as the beat enters the pin register, so a beat that waits
+  // in the slice is reported at once.
   assign inj_hit = inj_i.armed && (inj_i.point == INJ_W) && !inj_fired_q;
-  assign head = inj_hit ? (head_raw ^ (XferW'(1) << inj_i.bit_idx)) : head_raw;
-  assign inj_fire_o = inj_hit && take;
+  assign inj_fire_o = inj_hit && wvalid_i && wready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -130,14 +130,34 @@ module ckb_fe_wline
     end
   end
 
+  assign pin_slot.xfer = inj_hit ? (pin_xfer ^ (XferW'(1) << inj_i.bit_idx)) : pin_xfer;
+
   // PARITY CHECK
   for (genvar i = 0; i < StrbW; i++) begin : g_data_chk
-    assign data_bad[i] = par_bad(head.data[8*i+:8], head.data_par[i]);
+    assign data_bad[i] = par_bad(pin_slot.xfer.data[8*i+:8], pin_slot.xfer.data_par[i]);
   end
   for (genvar j = 0; j < StrbW / 8; j++) begin : g_strb_chk
-    assign strb_bad[j] = par_bad(head.strb[8*j+:8], head.strb_par[j]);
+    assign strb_bad[j] = par_bad(pin_slot.xfer.strb[8*j+:8], pin_slot.xfer.strb_par[j]);
   end
-  assign head_bad = (|data_bad) || (|strb_bad) || par_bad(8'(head.last), head.last_par);
+  assign pin_bad = (|data_bad) || (|strb_bad) || par_bad(
+      8'(pin_slot.xfer.last), pin_slot.xfer.last_par
+  );
+  assign pin_slot.bad = pin_bad;
+
+  ckb_skid #(
+      .Width($bits(slot_t))
+  ) u_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (wvalid_i && wready_o),
+      .in_ready_o (slice_ready),
+      .in_data_i  (pin_slot),
+      .out_valid_o(head_valid),
+      .out_ready_i(take),
+      .out_data_o (head_slot)
+  );
+
+  assign head = head_slot.xfer;
 
   // A beat moves on only together with its place in the line
   assign take = head_valid && beat_valid_i && (!beat_valid_q || beat_done);
@@ -158,14 +178,14 @@ module ckb_fe_wline
       end else if (beat_done) begin
         beat_valid_q <= 1'b0;
       end
-      fault_q <= '{valid: take && head_bad, code: FC_W_PAR, index: 8'(PortIdx)};
+      fault_q <= '{valid: wvalid_i && wready_o && pin_bad, code: FC_W_PAR, index: 8'(PortIdx)};
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (take) begin
       beat_q <= '{data_par: head.data_par, strb: head.strb, data: head.data};
-      beat_bad_q <= head_bad;
+      beat_bad_q <= head_slot.bad;
       place_q <= beat_i;
     end
   end

@@ -175,6 +175,29 @@ module fe_bench
   int pauses = 0;
   int ar_accepts = 0;
   logic aw_cur_answered, ar_cur_answered;
+  logic aw_cur_bad, ar_cur_bad, w_cur_bad;
+  longint par_due[3][$];  // handshake cycles of AW, W and AR transfers with a parity fault
+  int late_limit = 8;
+
+  // Every ingress parity fault must reach its fault output within a few cycles of the handshake
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int k = 0; k < 3; k++) begin
+        if (fault[k].valid && fault[k].code != FC_WIN_MISS) begin
+          if (par_due[k].size() == 0) begin
+            $error("ingress fault %0d with no faulty transfer", k);
+            errors++;
+          end else if (cycle - par_due[k].pop_front() > late_limit) begin
+            $error("ingress fault %0d late", k);
+            errors++;
+          end
+        end
+      end
+      if (awvalid && awready && aw_cur_bad) par_due[0].push_back(cycle);
+      if (wvalid && wready && w_cur_bad) par_due[1].push_back(cycle);
+      if (arvalid && arready && ar_cur_bad) par_due[2].push_back(cycle);
+    end
+  end
   int aw_answerable = 0, ar_answerable = 0, b_total = 0, rlast_total = 0;
 
   always @(posedge clk) begin
@@ -538,6 +561,7 @@ module fe_bench
         b = aw_q.pop_front();
         awvalid = 1;
         aw_cur_answered = !(b.flip[5] || b.flip[6] || b.flip[7] || b.pin_len_xor != 0);
+        aw_cur_bad = (b.flip != 0) || (b.pin_len_xor != 0);
         awid = b.id;
         awaddr = b.addr ^ b.pin_xor;
         awlen = b.len ^ b.pin_len_xor;
@@ -574,9 +598,10 @@ module fe_bench
           w_inj_next = 0;
         end
         wvalid = 1;
-        wdata  = beat.data;
-        wstrb  = beat.strb;
-        wlast  = beat.last;
+        w_cur_bad = beat.flip || beat.inj;
+        wdata = beat.data;
+        wstrb = beat.strb;
+        wlast = beat.last;
         for (int i = 0; i < StrbW; i++) wdata_par[i] = par8(beat.data[8*i+:8]);
         for (int j = 0; j < StrbW / 8; j++) wstrb_par[j] = par8(beat.strb[8*j+:8]);
         wlast_par = par8({7'd0, beat.last});
@@ -598,6 +623,7 @@ module fe_bench
         b = ar_q.pop_front();
         arvalid = 1;
         ar_cur_answered = !(b.flip[5] || b.flip[6] || b.flip[7] || b.pin_len_xor != 0);
+        ar_cur_bad = (b.flip != 0) || (b.pin_len_xor != 0);
         arid = b.id;
         araddr = b.addr ^ b.pin_xor;
         arlen = b.len ^ b.pin_len_xor;
@@ -867,6 +893,7 @@ module fe_bench
     b_exp_q.delete();
     r_drive_q.delete();
     r_exp_q.delete();
+    for (int k = 0; k < 3; k++) par_due[k].delete();
     b_in_count  = 0;
     b_out_count = 0;
     r_in_count  = 0;
