@@ -78,7 +78,8 @@ module ckb_fe_ax
   logic [WBeatCntW-1:0] beats_q;
   logic [LineCntW-1:0] lines_q;
   logic room, take_pin;
-  xfer_t pin_xfer;
+  logic [CtlW-1:0] pin_ctl;
+  xfer_t pin_xfer, pin_in;
   slot_t pin_slot, head_slot;
   logic  slice_ready;
   logic  head_valid;
@@ -177,28 +178,23 @@ module ckb_fe_ax
     end
   end
 
-  assign pin_xfer = '{
-          ctl_par: ctl_par_i,
-          addr_par: addr_par_i,
-          ctl:
-          axi_ctl_bytes
-          (
-              AxiIdW'(id_i), len_i, size_i, burst_i, lock_i, cache_i, qos_i, prot_i
-          ),
-          addr: addr_i
-      };
+  assign pin_ctl = axi_ctl_bytes(
+      AxiIdW'(id_i), len_i, size_i, burst_i, lock_i, cache_i, qos_i, prot_i
+  );
+  assign pin_xfer = '{ctl_par: ctl_par_i, addr_par: addr_par_i, ctl: pin_ctl, addr: addr_i};
+  assign pin_in = inj_hit ? (pin_xfer ^ (XferW'(1) << inj_i.bit_idx)) : pin_xfer;
 
   // PARITY CHECK
   for (genvar b = 0; b < AddrBytes; b++) begin : g_addr_chk
-    assign addr_bad[b] = par_bad(pin_slot.xfer.addr[8*b+:8], pin_slot.xfer.addr_par[b]);
+    assign addr_bad[b] = par_bad(pin_in.addr[8*b+:8], pin_in.addr_par[b]);
   end
   for (genvar b = 0; b < AxiCtlBytes; b++) begin : g_ctl_chk
-    assign ctl_bad[b] = par_bad(pin_slot.xfer.ctl[8*b+:8], pin_slot.xfer.ctl_par[b]);
+    assign ctl_bad[b] = par_bad(pin_in.ctl[8*b+:8], pin_in.ctl_par[b]);
   end
 
   // PIN SLICE
   always_comb begin
-    pin_slot.xfer = inj_hit ? (pin_xfer ^ (XferW'(1) << inj_i.bit_idx)) : pin_xfer;
+    pin_slot.xfer = pin_in;
     pin_slot.mute = ctl_bad[CtlParId] || ctl_bad[CtlParLen] || ctl_bad[CtlParShape];
     pin_slot.attr_bad = (|addr_bad) || ctl_bad[CtlParAttr] || ctl_bad[CtlParProt];
     pin_slot.beats = BurstBeatW'(len_i) + 1'b1;

@@ -65,10 +65,10 @@ module ckb_fe_wline
     xfer_t xfer;
   } slot_t;
 
-  logic  run_q;
-  logic  slice_ready;
-  logic  head_valid;
-  xfer_t pin_xfer;
+  logic run_q;
+  logic slice_ready;
+  logic head_valid;
+  xfer_t pin_xfer, pin_in;
   slot_t pin_slot, head_slot;
   // Strobe and WLAST parity are spent at the pin check
   /* verilator lint_off UNUSEDSIGNAL */
@@ -130,19 +130,17 @@ module ckb_fe_wline
     end
   end
 
-  assign pin_slot.xfer = inj_hit ? (pin_xfer ^ (XferW'(1) << inj_i.bit_idx)) : pin_xfer;
+  assign pin_in = inj_hit ? (pin_xfer ^ (XferW'(1) << inj_i.bit_idx)) : pin_xfer;
 
   // PARITY CHECK
   for (genvar i = 0; i < StrbW; i++) begin : g_data_chk
-    assign data_bad[i] = par_bad(pin_slot.xfer.data[8*i+:8], pin_slot.xfer.data_par[i]);
+    assign data_bad[i] = par_bad(pin_in.data[8*i+:8], pin_in.data_par[i]);
   end
   for (genvar j = 0; j < StrbW / 8; j++) begin : g_strb_chk
-    assign strb_bad[j] = par_bad(pin_slot.xfer.strb[8*j+:8], pin_slot.xfer.strb_par[j]);
+    assign strb_bad[j] = par_bad(pin_in.strb[8*j+:8], pin_in.strb_par[j]);
   end
-  assign pin_bad = (|data_bad) || (|strb_bad) || par_bad(
-      8'(pin_slot.xfer.last), pin_slot.xfer.last_par
-  );
-  assign pin_slot.bad = pin_bad;
+  assign pin_bad  = (|data_bad) || (|strb_bad) || par_bad(8'(pin_in.last), pin_in.last_par);
+  assign pin_slot = '{bad: pin_bad, xfer: pin_in};
 
   ckb_skid #(
       .Width($bits(slot_t))
