@@ -48,6 +48,7 @@ module ckb_safety
 
   ckb_fault_t [NumAll-1:0] events;
   ckb_fault_t              wdog_fault;
+  logic                    wdog_fault_ack;
   ckb_fault_t tmo_fault_q, tmo_fault_d;
 
   // INJECTION
@@ -143,7 +144,8 @@ module ckb_safety
       .inj_en_i    (inj_q.armed && (inj_q.point == INJ_WDOG)),
       .inj_bit_i   (inj_q.bit_idx[2:0]),
       .inj_fire_o  (wdog_fire),
-      .fault_o     (wdog_fault)
+      .fault_o     (wdog_fault),
+      .fault_ack_o (wdog_fault_ack)
   );
 
   // FAULT COLLECTION
@@ -152,16 +154,36 @@ module ckb_safety
   logic       [NumFaultCodes-1:0] kept;
   ckb_fault_t                     winner;
   ckb_fault_t first_q, first_d;
-  logic                  event_q;
-  logic [FaultCodeW-1:0] code_q;
-  logic                  fatal_q;
-  logic                  irq_q;
-  logic                  forced_end_q;
+  logic                     event_q;
+  logic [   FaultCodeW-1:0] code_q;
+  logic                     fatal_q;
+  logic                     irq_q;
+  logic                     forced_end_q;
+
+  // After a forced end, write-acks may have been lost with the link or a dropped header, and
+  // their bursts end without them. The write-ack and B checks are then no longer reported.
+  // The write-line order is still checked.
+  logic [NumFaultCodes-1:0] unit_mask;
+  logic                     forced_now;
+
+  always_comb begin
+    unit_mask = '0;
+    for (int unsigned i = 0; i < NumSrc; i++) begin
+      if (fault_i[i].valid) begin
+        unit_mask[fault_i[i].code] = 1'b1;
+      end
+    end
+  end
+
+  assign forced_now = (unit_mask & ForcedEndCodes) != '0;
 
   always_comb begin
     events = '0;
     events[NumSrc-1:0] = fault_i;
     events[SrcWdog] = wdog_fault;
+    if (wdog_fault_ack && (forced_end_q || forced_now)) begin
+      events[SrcWdog].valid = 1'b0;
+    end
     events[SrcTmo] = tmo_fault_q;
   end
 

@@ -13,7 +13,8 @@ module ckb_safety_wdog
     input  logic [2:0] inj_bit_i,
     output logic       inj_fire_o,
 
-    output ckb_fault_t fault_o
+    output ckb_fault_t fault_o,
+    output logic       fault_ack_o  // from the write-ack or B check, which lost messages can trip
 );
 
   localparam int unsigned SlotCntW = 7;
@@ -40,6 +41,7 @@ module ckb_safety_wdog
   logic                b_err;
   logic [SlotCntW-1:0] b_cnt;
   ckb_fault_t fault_q, fault_d;
+  logic fault_ack_q;
 
   assign wl_dom = obs_wrline_i.domain;
   assign wa_dom = obs_wack_i.domain;
@@ -154,13 +156,16 @@ module ckb_safety_wdog
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fault_q <= '0;
+      fault_q     <= '0;
+      fault_ack_q <= 1'b0;
     end else begin
-      fault_q <= fault_d;
+      fault_q     <= fault_d;
+      fault_ack_q <= !wl_err && (wa_err || b_err);
     end
   end
 
-  assign fault_o = fault_q;
+  assign fault_o     = fault_q;
+  assign fault_ack_o = fault_ack_q;
 
   `include "ckb_assert.svh"
   `CKB_ASSERT(a_slot_in_range, obs_wrline_i.valid |-> wl_slot_ok)

@@ -657,6 +657,36 @@ module tb_safety;
     clear_all();
   endtask
 
+  // Once a forced end is seen, lost write-acks are expected, so only the write-line order is
+  // still reported. A B that leaves one cycle before the forced-end fault arrives is covered too.
+  task automatic test_watchdog_after_forced_end();
+    int since;
+    wrline(12, 30, 70);
+    wrline(12, 31, 70);
+    wrline(13, 40, 71);
+    wrline(13, 41, 71);
+    // a B with its lines unacknowledged, one cycle before FC_LINK_LOST reaches the unit
+    obs_b = '{valid: 1'b1, ordered: 1'b0, domain: '0, seq: '0, txn: 8'd70, err: 1'b1};
+    step();
+    obs_b = '0;
+    fault_in[6] = make_fault(FC_LINK_LOST, 0);
+    step();
+    fault_in[6] = '0;
+    step(4);
+    if (!forced_end) fail("forced end not set by FC_LINK_LOST");
+    if (status[FC_WDOG]) fail("B after a lost link reported as a watchdog fault");
+    // an ack that skips a lost one, and a second early B, stay quiet
+    wack(13, 41, 71);
+    bresp(71);
+    step(4);
+    if (status[FC_WDOG]) fail("ack or B check reported after a forced end");
+    clear_all();
+    // the write-line order is still checked
+    since = cycle;
+    wrline(12, 35, 72);
+    expect_wdog("write-line skip after a forced end", 12, since);
+  endtask
+
   initial begin
     idle();
     glb_cfg = '0;
@@ -675,8 +705,15 @@ module tb_safety;
     test_random(3000);
     test_tick();
     test_injection();
+    // the forced end from the collection tests is sticky until reset
+    rst_n = 1'b0;
+    step(3);
+    if (forced_end || status != 0 || inj_armed) fail("state kept through reset");
+    rst_n = 1'b1;
+    step(2);
     test_watchdog();
     test_watchdog_random(4000);
+    test_watchdog_after_forced_end();
     step(5);
     if (cycle < 3000) fail($sformatf("only %0d cycles ran", cycle));
     if (errors == 0) $display("tb_safety: 1 passed, 0 failed");
