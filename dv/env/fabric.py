@@ -77,6 +77,7 @@ class FabricLink:
         self.reset_request = False
         self.held = dict.fromkeys(POOLS, 0)  # credits the bridge holds
         self.owed = dict.fromkeys(POOLS, 0)  # credits due to the bridge, not yet pulsed
+        self.overflow = dict.fromkeys(POOLS, 0)  # pulses allowed past 64, for protocol fault tests
         self.avail = {"snp": 0, "rsp": 0, "dati": 0}  # credits the bridge granted us
         self.dati_beats = deque()
 
@@ -105,6 +106,11 @@ class FabricLink:
 
     def expect_bad_parity(self, channel, count=1):
         self.bad_parity_allowed[channel] += count
+
+    def extra_credits(self, pool, count):
+        """Pulse count credits of pool beyond the home's grant, even past 64."""
+        self.owed[pool] += count
+        self.overflow[pool] += count
 
     def link_reset(self):
         self.reset_request = True
@@ -278,8 +284,10 @@ class FabricLink:
         for pool in POOLS:
             self.owed[pool] += self.home.credits_due(self.agent, pool, now)
             if self.owed[pool] and self.home.rng.random() >= self.home.crd_stall:
-                if self.held[pool] >= CRD_MAX:
+                if self.held[pool] >= CRD_MAX and not self.overflow[pool]:
                     continue
+                if self.held[pool] >= CRD_MAX:
+                    self.overflow[pool] -= 1
                 self.owed[pool] -= 1
                 self.held[pool] += 1
                 if pool == "acq":
@@ -369,6 +377,7 @@ class FabricLink:
         self.home.link_down(self.agent)
         self.held = dict.fromkeys(POOLS, 0)
         self.owed = dict.fromkeys(POOLS, 0)
+        self.overflow = dict.fromkeys(POOLS, 0)
         self.avail = dict.fromkeys(self.avail, 0)
         self.dati_beats.clear()
         self.counts["link_down"] += 1

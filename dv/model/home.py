@@ -139,6 +139,8 @@ class HomeModel:
         self.failures = []  # (op, line or None, agent)
         self.delays = []  # (op, line, agent, cycles)
         self.deferred = []  # (cycle, agent, channel, msg) held back by delay_next
+        self.swap_armed = set()
+        self.swap_held = {}  # agent -> write-ack waiting to follow the next one
         self.trace = False
 
     # MEMORY
@@ -193,6 +195,14 @@ class HomeModel:
         if op not in (OP_GRANT, OP_WR_ACK, OP_RD_DATA):
             raise ValueError("fail_next takes OP_GRANT, OP_WR_ACK or OP_RD_DATA")
         self.failures.append((op, None if line is None else line_of(line), agent))
+
+    def swap_next_acks(self, agent=BRIDGE):
+        """Break H9 once: the next write-ack to agent is sent after the one that follows it."""
+        self.swap_armed.add(agent)
+
+    def inject_message(self, agent, channel, msg):
+        """Send a message the protocol does not ask for, such as a grant to an idle tracker."""
+        self.ports[agent].outbox[channel].append((self.now, msg))
 
     def delay_next(self, op, line, cycles, agent=BRIDGE):
         """Hold the next grant or read data (op) to agent for line back by cycles more."""
@@ -279,6 +289,7 @@ class HomeModel:
         for pool in POOLS:
             port.credit_due[pool].clear()
         self.deferred = [entry for entry in self.deferred if entry[1] != agent]
+        self.swap_held.pop(agent, None)
 
         # Outstanding snoops count as RETURNED
         for tag, addr in list(port.snoops.items()):
@@ -411,7 +422,13 @@ class HomeModel:
         for callback in self.on_write:
             callback(record)
         ack = Msg(OP_WR_ACK, txn=msg.txn, addr=addr, domain=msg.domain, seq=msg.seq, err=status != "applied")
-        self._respond(agent, "rsp", ack)
+        if agent in self.swap_armed:
+            self.swap_armed.discard(agent)
+            self.swap_held[agent] = ack
+        else:
+            self._respond(agent, "rsp", ack)
+            if agent in self.swap_held:
+                self._respond(agent, "rsp", self.swap_held.pop(agent))
         self.stats["write_acks"] += 1
         self._event(f"agent {agent} {msg} {status}")
         self.busy_lines.add(addr)

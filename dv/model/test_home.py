@@ -349,3 +349,18 @@ def test_idle_waits_for_messages_in_flight():
     assert not home.idle() and home.pending()["release"]
     run(home, [bridge], now, 100)
     assert home.idle() and home.owned_lines() == []
+
+
+def test_swapped_write_acks_break_h9_once():
+    home = HomeModel()
+    bridge = Bridge(home)
+    lines = [LINE_A, LINE_B, 0x1080]
+    for txn, line in enumerate(lines):
+        bridge.get_own(line, txn=txn)
+    now = run(home, [bridge], 0, 70)
+    home.swap_next_acks()
+    bridge.now = now
+    for seq, line in enumerate(lines):
+        bridge.write_line(line, pattern(seq), slot=seq, seq=seq)
+    run(home, [bridge], now, 100)
+    assert [msg.seq for _, msg in bridge.got(OP_WR_ACK)] == [1, 0, 2]

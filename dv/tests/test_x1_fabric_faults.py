@@ -4,7 +4,7 @@ from cocotb.triggers import ClockCycles
 from dv.env.env import X1Env
 from dv.env.fabric import FlitLog
 from dv.model import bridge as bm
-from dv.model.flit import OP_GET_OWN, OP_GRANT, OP_RELEASE, OP_WR_LINE
+from dv.model.flit import OP_GET_OWN, OP_GRANT, OP_RELEASE, OP_WR_ACK, OP_WR_LINE, Msg
 
 LIMIT_US = 800
 
@@ -309,3 +309,75 @@ async def reset_between_data_beats(dut):
         env.error(f"{len(env.home.log) - applied} write-lines after the reset, 16 expected")
     env.check_memory()
     await env.finish()
+
+
+async def protocol_fault(dut, seed, provoke, code, flit_channel=None):
+    """The home breaks the protocol once; the bridge reports code, flushes, and recovers by reset."""
+    env = X1Env(dut, seed=seed, backpressure=0, gaps=0)
+    await env.start()
+    flits = FlitLog(env.fabric)
+    for number in range(4):
+        env.write(awid=number, addr=0x4E_1000 + 0x40 * number, length=2)
+    await env.wait_all()
+    await env.fabric.wait_idle()
+    handles = provoke(env)
+    for handle in handles:
+        handle.expect.resp = {bm.OKAY, bm.SLVERR}
+        handle.expect.lines = []
+    start = len(flits.flits)
+    if flit_channel is not None:
+        await env.fabric.wait_for(
+            lambda: any(channel == flit_channel[0] and getattr(what, "op", None) == flit_channel[1]
+                        for _, channel, what in flits.flits[start:]), 3000, "the provoking flit")
+        trigger = next(cycle for cycle, channel, what in flits.flits[start:]
+                       if channel == flit_channel[0] and getattr(what, "op", None) == flit_channel[1])
+    else:
+        trigger = None
+    env.expect_fault(code, trigger)
+    env.allowed_faults.update({19, 20, 21, 22, 23})
+    env.fatal_expected = True
+    env.checkers.strict_seq = False
+    await env.wait_state(bm.STATE_SAFE, timeout_cycles=6000)
+    await env.wait_all(timeout_cycles=6000)
+    await env.reset()
+    env.status_base = len(env.expected_faults)
+    env.fatal_expected = False
+    env.write(awid=5, addr=0x4E_2000, length=2)
+    await env.wait_all()
+    await env.finish(check_status=False)
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def write_acks_out_of_order_trip_the_watchdog(dut):
+    def provoke(env):
+        env.home.swap_next_acks()
+        return [env.write(awid=1, addr=0x4E_0000 + 0x40 * number, length=2) for number in range(2)]
+
+    await protocol_fault(dut, 86, provoke, 22, ("rsp", OP_WR_ACK))
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def grant_to_an_idle_tracker_is_a_protocol_fault(dut):
+    def provoke(env):
+        env.home.inject_message(0, "rsp", Msg(OP_GRANT, txn=47))
+        return []
+
+    await protocol_fault(dut, 87, provoke, 23, ("rsp", OP_GRANT))
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def write_ack_to_an_unknown_slot_is_a_protocol_fault(dut):
+    def provoke(env):
+        env.home.inject_message(0, "rsp", Msg(OP_WR_ACK, txn=95, domain=3, seq=9))
+        return []
+
+    await protocol_fault(dut, 88, provoke, 23, ("rsp", OP_WR_ACK))
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def credit_past_64_is_a_protocol_fault(dut):
+    def provoke(env):
+        env.fabric.link.extra_credits("acq", 64 - env.home.grants["acq"] + 1)
+        return []
+
+    await protocol_fault(dut, 89, provoke, 23)
