@@ -14,7 +14,6 @@ from dv.model.flit import (
     FLIT_BYTES,
     HALF_BYTES,
     OP_NAMES,
-    OP_RD_DATA,
     OP_SNP_RSP,
     RELEASE_OPS,
     bad_parity_bytes,

@@ -36,7 +36,6 @@ LINE_BYTES = 64
 HALF_BYTES = 32
 FLIT_BYTES = 32
 FLIT_BITS = 256
-DAT_HDR_BITS = 16
 FULL_MASK = (1 << LINE_BYTES) - 1
 
 # FLIT FIELDS
@@ -171,7 +170,3 @@ def merge_bytes(old, new, mask):
         if (mask >> i) & 1:
             out[i] = new[i]
     return bytes(out)
-
-
-def mask_bytes(data, mask):
-    return bytes(data[i] if (mask >> i) & 1 else 0 for i in range(LINE_BYTES))
