@@ -438,7 +438,9 @@ module ckb_rd
   logic               inj_fire_q;
   logic [RowBitW-1:0] inj_bit_q;
 
-  assign inj_take = inj_i.armed && (inj_i.point == INJ_ROB) && !inj_used_q && read_any;
+  // A flip waits for a row whose check is on, because rows already marked SLVERR are not checked.
+  assign inj_take = inj_i.armed && (inj_i.point == INJ_ROB) && !inj_used_q && read_any &&
+      (beat_info[read_port].resp == AXI_RESP_OKAY);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
