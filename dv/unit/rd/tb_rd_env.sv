@@ -385,6 +385,7 @@ module tb_rd_env
 
   // R CHECKER
   int unsigned r_ready_pct = 85;
+  logic [NumPorts-1:0] r_stalled = '0;
   logic [NumPorts-1:0] mid_piece = '0;
   logic [AxiIdW-1:0] mid_id[NumPorts];
   int unsigned flips_fired = 0;
@@ -398,7 +399,7 @@ module tb_rd_env
       r_ready <= '0;
     end else begin
       for (int unsigned p = 0; p < NumPorts; p++) begin
-        r_ready[p] <= ($urandom % 100) < r_ready_pct;
+        r_ready[p] <= (($urandom % 100) < r_ready_pct) && !r_stalled[p];
         if (r_valid[p] && r_ready[p]) begin
           check_beat(p);
           if (window_beats == 0) begin
@@ -711,6 +712,39 @@ module tb_rd_env
     drain("reset in mid-traffic");
   endtask
 
+  // A stalled R channel holds back only its own port while trackers remain.
+  task automatic stall_phase();
+    int unsigned wait_cycles;
+    int unsigned left;
+    r_stalled[0] = 1'b1;
+    for (int unsigned b = 0; b < 12; b++) begin
+      make_piece(0, rand_range(0, IdsPerPort - 1), 1'b1, 1'b1, 1'b0, AXI_RESP_OKAY, SHAPE_LINE,
+                 1'b0);
+    end
+    for (int unsigned b = 0; b < 300; b++) begin
+      make_piece(rand_range(1, NumPorts - 1), rand_range(0, IdsPerPort - 1), 1'b1, 1'b1, 1'b0,
+                 AXI_RESP_OKAY, SHAPE_RANDOM, 1'b0);
+    end
+    wait_cycles = 0;
+    do begin
+      @(posedge clk);
+      wait_cycles++;
+      left = 0;
+      for (int unsigned p = 1; p < NumPorts; p++) begin
+        for (int unsigned i = 0; i < IdsPerPort; i++) begin
+          left += expect_q[p][i].size();
+        end
+      end
+    end while ((left != 0 || pieces.size() != 0) && wait_cycles < 100000);
+    check_count("beats left on the open ports", left, 0);
+    if (r_valid[0] !== 1'b1 || port_idle[0] !== 1'b0) begin
+      $error("stalled port shows no beat or shows idle");
+      errors++;
+    end
+    r_stalled[0] = 1'b0;
+    drain("one port stalled");
+  endtask
+
   // SEQUENCE
   initial begin
     done_o = 1'b0;
@@ -740,6 +774,7 @@ module tb_rd_env
       rate_phase("rate, narrow pieces on many IDs", SHAPE_NARROW, IdsPerPort, 40, 1.0);
     end else begin
       rate_phase("rate, half beats on all ports", SHAPE_HALF, IdsPerPort, 40, 1.9);
+      stall_phase();
     end
 
     timeout_flush_phase();
