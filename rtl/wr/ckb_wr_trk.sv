@@ -88,6 +88,7 @@ module ckb_wr_trk
   logic [NumTrk-1:0] merging_q;
   logic [NumTrk-1:0] line_tail_q;
   logic [NumTrk-1:0] dead_q;  // ends without a message
+  logic [NumTrk-1:0] dom_fail_q;  // its domain failed at or before this line
   logic [NumTrk-1:0] to_pend_q, to_pend_d;
   logic [NumTrk-1:0] to_done_q, to_done_d;
   logic [3:0] retry_q[NumTrk];
@@ -106,11 +107,7 @@ module ckb_wr_trk
   logic [NumTrk-1:0] holding;  // requests or holds ownership
 
   for (genvar t = 0; t < NumTrk; t++) begin : g_view
-    assign fail_any[t] = fail_q[t] || flush_i ||
-        (info_q[t].ordered && dom_failed_i[info_q[t].domain] &&
-         !tag_older(
-        info_q[t].tag, dom_fail_tag_i[info_q[t].domain]
-    ));
+    assign fail_any[t] = fail_q[t] || flush_i || dom_fail_q[t];
     assign busy_o[t] = (state_q[t] != TRK_IDLE);
     assign info_o[t] = info_q[t];
     assign freed_o[t] = done_valid_i && done_end_i && (done_idx_i == TrkIdxW'(t));
@@ -346,6 +343,7 @@ module ckb_wr_trk
         merging_q[t] <= 1'b0;
         line_tail_q[t] <= 1'b0;
         dead_q[t] <= 1'b0;
+        dom_fail_q[t] <= 1'b0;
         retry_q[t] <= '0;
         age_q[t] <= '0;
         to_pend_q[t] <= 1'b0;
@@ -353,6 +351,12 @@ module ckb_wr_trk
         wait_idx_q[t] <= '0;
       end else begin
         state_q[t] <= state_d[t];
+        // registered to keep the domain lookup out of the commit pick; the commit stage
+        // checks the domain again
+        dom_fail_q[t] <= !alloc_hit && info_q[t].ordered && dom_failed_i[info_q[t].domain] &&
+            !tag_older(
+            info_q[t].tag, dom_fail_tag_i[info_q[t].domain]
+        );
         if (state_d[t] == TRK_DEAD) begin
           dead_q[t] <= 1'b1;
         end else if (state_d[t] == TRK_IDLE) begin

@@ -52,6 +52,11 @@ module tb_wr;
   int proto_test;
   int tail_drop_pct;
   int retry_value;
+  int wrap_pct;  // a burst of two pieces of one line, as a WRAP burst gives
+  int reset_at;  // cycle of a reset in mid-traffic, or 0
+  bit reset_req;
+  bit gen_parked;
+  int bursts_lost;
   int allowed_faults;  // fault codes this test may raise
   int required_faults;  // fault codes this test must raise
   int fault_seen[32];
@@ -271,9 +276,15 @@ module tb_wr;
       int id;
       int lines;
       bit tail_drop;
+      bit wrap;
       logic [LineAddrW-1:0] line;
       burst_t binfo;
       if (flushing) break;
+      if (reset_req) begin
+        gen_parked = 1'b1;
+        wait (!reset_req);
+        gen_parked = 1'b0;
+      end
       // software keeps a failed domain quiet until it has cleared it
       id = $urandom_range(num_ids - 1);
       while ((dmode != DMODE_RELAXED) && (dom_failed[dom_of(
@@ -307,7 +318,9 @@ module tb_wr;
         continue;
       end
       lines = $urandom_range(1, lines_max);
-      tail_drop = chance(tail_drop_pct);
+      wrap  = chance(wrap_pct);
+      if (wrap) lines = 2;
+      tail_drop = !wrap && chance(tail_drop_pct);
       if (tail_drop) begin
         binfo.resp = AXI_RESP_SLVERR;
         if (dmode != DMODE_RELAXED) begin
@@ -333,6 +346,14 @@ module tb_wr;
         // a data tag may be reused only once its earlier line is visible
         while (tag_owner[entry%256] >= 0) @(posedge clk);
         w = make_line(entry, burst, id, line, kind, (k == 0), (k == lines - 1));
+        if (wrap && (kind == WL_WRITE)) begin
+          // upper part first, then the lower part of the same line
+          w.mask = (k == 0) ? {{32{1'b1}}, 32'd0} : {32'd0, {32{1'b1}}};
+          for (int b = 0; b < LineBytes; b++) begin
+            w.data[8*b+:8] = w.mask[b] ? tag_byte(entry, b) : 8'd0;
+            w.lpar[b] = odd_par8(w.data[8*b+:8]) ^ w.mask[b];
+          end
+        end
         if (kind == WL_DROP) w.resp = AXI_RESP_SLVERR;
         ents[entry] = '{
             burst,
@@ -352,7 +373,7 @@ module tb_wr;
         end
         entry_fifo.push_back(w);
         last_line_of_id[id] = int'(line);
-        line = LineAddrW'((int'(line) + 1) % line_pool);
+        if (!wrap) line = LineAddrW'((int'(line) + 1) % line_pool);
       end
       while (entry_fifo.size() > 8) @(posedge clk);
     end
@@ -975,6 +996,44 @@ module tb_wr;
     end
   end
 
+  // RESET IN MID-TRAFFIC
+  // Bursts open at the reset are given up; the home sees the link drop and applies its rules.
+  initial begin
+    wait (rst_n === 1'b1);
+    if (reset_at != 0) begin
+      wait (int'(now) >= reset_at);
+      reset_req = 1'b1;
+      wait (gen_parked);
+      @(negedge clk);
+      rst_n = 1'b0;
+      link_up = 1'b0;
+      link_down = 1'b1;
+      home_link_down();
+      for (int i = 0; i < 64; i++) begin
+        bursts_lost += b_expect[i].size();
+        b_expect[i].delete();
+      end
+      for (int d = 0; d < NumDom; d++) begin
+        dom_pend[d].delete();
+        dom_hold[d] = 1'b0;
+        dom_fail_from[d] = 1 << 30;
+      end
+      for (int t = 0; t < 256; t++) tag_owner[t] = -1;
+      for (int i = 0; i < 64; i++) last_line_of_id[i] = -1;
+      entry_fifo.delete();
+      repeat (4) @(posedge clk);
+      @(negedge clk);
+      rst_n = 1'b1;
+      reset_req = 1'b0;
+      // the first entry is on offer in the first cycle after the reset
+      repeat (2) @(posedge clk);
+      link_up = 1'b1;
+      link_down = 1'b0;
+      rel_credit = rel_pool;
+      dat_credit = dat_pool;
+    end
+  end
+
   // SETTINGS
   task automatic settings();
     if (!$value$plusargs("test=%s", test_name)) test_name = "main";
@@ -1016,6 +1075,8 @@ module tb_wr;
     proto_test = 0;
     tail_drop_pct = 0;
     retry_value = 4;
+    wrap_pct = 5;
+    reset_at = 0;
     allowed_faults = 0;
     required_faults = 0;
     case (test_name)
@@ -1035,6 +1096,7 @@ module tb_wr;
         drop_pct = 5;
       end
       "merge": begin
+        wrap_pct = 20;
         merge_pct = 80;
         partial_pct = 80;
         num_ids = 2;
@@ -1054,6 +1116,7 @@ module tb_wr;
       "perf", "perf1": begin
         // one ID, full unshared lines, a 60-cycle round trip and a 60-cycle credit loop
         num_bursts = 60;
+        wrap_pct = 0;
         num_ids = 1;
         line_pool = NumLines;
         lines_max = 16;
@@ -1126,6 +1189,11 @@ module tb_wr;
         allowed_faults = (1 << FC_TO_GRANT) | (1 << FC_TO_WACK);
         required_faults = allowed_faults;
       end
+      "reset": begin
+        reset_at   = 2000;
+        snoop_pct  = 30;
+        num_bursts = 800;
+      end
       "proto": begin
         proto_test = 1;
         num_bursts = 100;
@@ -1185,7 +1253,7 @@ module tb_wr;
     gen_bursts();
     fork
       begin
-        wait (bursts_done == bursts_made);
+        wait (bursts_done + bursts_lost == bursts_made);
         repeat (200) @(posedge clk);
         if (stall_grants != 0) wait (int'(now) > flush_started + stall_grants + 300);
       end
@@ -1199,7 +1267,8 @@ module tb_wr;
     for (int line = 0; line < NumLines; line++) begin
       if (owner[line] == OWN_BRIDGE) fail($sformatf("line %0h still owned at the end", line));
     end
-    if (obs_count != bursts_done)
+    // a reset can take the report of the last B before it
+    if ((obs_count != bursts_done) && !((reset_at != 0) && (obs_count + 1 == bursts_done)))
       fail($sformatf("%0d B observations for %0d B", obs_count, bursts_done));
     if (flush_at != 0) begin
       if (flush_done_at < 0) fail("flush never completed");
