@@ -269,3 +269,44 @@ async def random_coherent_soak(dut):
     env.log.info("home stats %s, stale %d", env.home.stats, env.home.stale)
     env.check_memory()
     await env.finish()
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def retry_bound_under_repeated_steals(dut):
+    """Every grant of a line held behind an older write is stolen; the retry bound still holds."""
+    retry_max = 2
+    env = X1Env(dut, seed=90, backpressure=0, gaps=0)
+    await env.start()
+    await env.reg_write(bm.REG_RETRY_MAX, retry_max)
+    flits = FlitLog(env.fabric)
+    cpus = [env.add_cpu(agent) for agent in (9, 10)]
+    line_a = 0x4F_0000
+    line_b = 0x4F_2000
+    env.home.delay_next(OP_GRANT, line_a, 800)
+    steals = []
+
+    def on_flit(cycle, channel, what):
+        if channel == "rsp" and what.op == OP_GRANT and what.line == line_b:
+            cpu = cpus[len(steals) % 2]
+            steals.append(cycle)
+            cpu.write(line_b + 56 + 4 * (len(steals) % 2), bytes([len(steals)]) * 4)
+
+    env.fabric.link.on_flit.append(on_flit)
+    env.write(awid=6, addr=line_a, length=2)
+    env.write(awid=6, addr=line_b, length=2, strobes=[0xFFFFFFFF, 0x0000FFFF])
+    await env.wait_all(timeout_cycles=6000)
+    await env.fabric.wait_for(lambda: all(cpu.idle() for cpu in cpus), 5000, "CPU writes")
+
+    requests = flits.messages("req", OP_GET_OWN, line_b)
+    returned = [msg for _, msg in flits.messages("srsp", OP_SNP_RSP, line_b) if not msg.pending]
+    env.log.info("line B: %d get-ownerships, %d grants stolen, %d RETURNED", len(requests), len(steals),
+                 len(returned))
+    if len(returned) != retry_max:
+        env.error(f"line B was given up {len(returned)} times, RETRY_MAX is {retry_max}")
+    if len(requests) > retry_max + 1:
+        env.error(f"line B was requested {len(requests)} times, at most {retry_max + 1} allowed")
+    order = write_line_order(env, [line_a, line_b])
+    if order != [line_a, line_b]:
+        env.error(f"write-lines reached the home as {[hex(line) for line in order]}, A then B expected")
+    env.check_memory()
+    await env.finish()
