@@ -328,6 +328,11 @@ module ckb_rd_trk
   `CKB_ASSERT(a_alloc_free, alloc_i |-> !busy_q[alloc_trk_i])
   `CKB_ASSERT(a_alloc_range, alloc_i |-> (alloc_trk_i < TrkW'(NumTrk)))
   `CKB_ASSERT(a_issue_busy, issued_i |-> busy_q[issued_trk_i] && !issued_q[issued_trk_i])
+  `CKB_COVER(
+      c_link_at_select,
+      alloc_i && busy_q[alloc_tail] && !sel_q[alloc_tail] && !has_next_q[alloc_tail] && (tail_key == alloc_key) && sel_any[alloc_tail])
+  `CKB_COVER(c_late_drop, dat_valid_i && dat_late)
+  `CKB_COVER(c_force_half, force_i && (got_q[0] == 2'b01) && busy_q[0] && !zero_q[0])
   for (genvar t = 0; t < NumTrk; t++) begin : g_list_check
     `CKB_ASSERT(a_next_waits, busy_q[t] && has_next_q[t] && !sel_q[t] |-> !head_q[next_q[t]])
     `CKB_ASSERT(a_next_busy, busy_q[t] && has_next_q[t] |-> busy_q[next_q[t]])
