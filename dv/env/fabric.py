@@ -61,10 +61,12 @@ class FabricLink:
     drives in the next one. Between the two the caller ticks the home and the CPU models.
     """
 
-    def __init__(self, home, agent=BRIDGE, seed=1, dati_shuffle=False, strict_four_phase=True):
+    def __init__(self, home, agent=BRIDGE, seed=1, dati_shuffle=False, strict_four_phase=True, ack_linger=0):
         self.home = home
         self.agent = agent
         self.rng = random.Random(seed)
+        self.ack_linger = ack_linger  # cycles the acknowledge stays high after the bridge drops its request
+        self.linger_until = -1
         self.dati_shuffle = dati_shuffle
         self.strict_four_phase = strict_four_phase
 
@@ -135,6 +137,8 @@ class FabricLink:
             req = 0
         if req == 0:
             self.need_req_low = False
+        elif not self.up and now <= self.linger_until:
+            self._error(now, "fab_link_req_o rose while fab_link_ack_i was still high")
 
         if self.up and (req == 0 or self.reset_request):
             self._take_down(now, "bridge dropped its request" if req == 0 else "fabric reset")
@@ -270,10 +274,10 @@ class FabricLink:
     # FABRIC TO BRIDGE
     def transmit(self, now, req_low):
         """What the fabric drives for the next cycle. req_low is the request as last sampled being 0."""
-        drive = {"link_ack": int(self.up), "req_crd": 0, "dato_crd": 0, "srsp_crd": 0,
-                 "snp": None, "rsp": None, "dati": None}
+        drive = {"link_ack": int(self.up or now < self.linger_until), "req_crd": 0, "dato_crd": 0,
+                 "srsp_crd": 0, "snp": None, "rsp": None, "dati": None}
         if not self.up:
-            ready = not self.need_req_low and now - self.down_since >= MIN_DOWN
+            ready = not self.need_req_low and now - max(self.down_since, self.linger_until) >= MIN_DOWN
             if ready and not req_low:
                 self._bring_up(now)
                 drive["link_ack"] = 1
@@ -373,6 +377,8 @@ class FabricLink:
     def _take_down(self, now, reason):
         self.up = False
         self.down_since = now
+        if reason != "fabric reset":
+            self.linger_until = now + self.ack_linger
         self.home.link_down(self.agent)
         self.held = dict.fromkeys(POOLS, 0)
         self.owed = dict.fromkeys(POOLS, 0)

@@ -381,3 +381,24 @@ async def credit_past_64_is_a_protocol_fault(dut):
         return []
 
     await protocol_fault(dut, 89, provoke, 23)
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def bridge_waits_for_acknowledge_low_after_reset(dut):
+    """A slow fabric keeps its acknowledge high for 60 cycles after a bridge reset."""
+    env = X1Env(dut, seed=91, backpressure=0, gaps=0, fabric_options=dict(ack_linger=60))
+    await env.start()
+    for number in range(8):
+        env.write(awid=number, addr=0x4F_8000 + 0x40 * number, length=2)
+    await env.wait_all()
+    await env.reset(link_up=False)
+    released = env.fabric.now()
+    await env.fabric.link_up(timeout_cycles=1000)
+    env.log.info("link up %d cycles after reset, acknowledge held until cycle %d",
+                 env.fabric.now() - released, env.fabric.link.linger_until)
+    if env.fabric.now() < env.fabric.link.linger_until:
+        env.error("link came up while the old acknowledge was still high")
+    for number in range(8):
+        env.write(awid=number, addr=0x4F_9000 + 0x40 * number, length=2)
+    await env.wait_all()
+    await env.finish()
