@@ -220,3 +220,49 @@ async def flush_under_traffic_and_resume(dut):
     await env.wait_all()
     env.check_memory()
     await env.finish()
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def apply_and_flush_in_one_write(dut):
+    env = X1Env(dut, seed=38)
+    await env.start()
+    await env.reg_write(bm.port_reg(0, bm.REG_PORT_DMODE), bm.DMODE_RELAXED)
+    env.model.set_dmode(0, bm.DMODE_RELAXED)
+
+    # The flush wins and the apply is rejected; the port stays marked for the next apply
+    await env.reg_write(bm.REG_CMD, bm.CMD_APPLY | bm.CMD_FLUSH)
+    env.model.enter_flush()
+    state = await env.wait_state(bm.STATE_SAFE)
+    active = await env.reg_read(bm.port_reg(0, bm.REG_PORT_DMODE, active=True))
+    if (state >> 4) & 7 != bm.APPLY_REJECTED or active != bm.DMODE_PER_ID:
+        env.error(f"apply with a flush in one write: STATE {state:#x}, active DMODE {active}")
+    await env.resume()
+    await env.apply()
+    env.write(awid=2, addr=0x10_0000, length=2)
+    await env.finish()
+
+
+@cocotb.test(timeout_time=LIMIT_US * 2, timeout_unit="us")
+async def small_qos_caps(dut):
+    env = X1Env(dut, seed=39)
+    await env.start()
+    rng = random.Random(39)
+
+    # Weight 1, two write and two read trackers, three write and two read burst slots
+    qos = 1 | (2 << 4) | (2 << 10) | (3 << 16) | (2 << 24)
+    await env.reg_write(bm.port_reg(0, bm.REG_PORT_QOS), qos)
+    env.model.shadow_written[0] = True
+    await env.apply()
+    active = await env.reg_read(bm.port_reg(0, bm.REG_PORT_QOS, active=True))
+    if active != qos:
+        env.error(f"active QOS reads {active:#x} after applying {qos:#x}")
+    for _ in range(60):
+        if rng.random() < 0.6:
+            awid = rng.randrange(8)
+            shape = random_burst(rng, 0x20_0000 + 0x2000 * awid, 0x2000, max_length=8)
+            env.write(awid=awid, strobes=random_strobes(rng, shape["length"]), **shape)
+        else:
+            env.read(arid=rng.randrange(8), **random_burst(rng, 0x40_0000, 0x4000, max_length=8))
+    await env.wait_all()
+    env.check_memory()
+    await env.finish()
