@@ -139,6 +139,20 @@ module ckb_fab
   assign inj_rsp  = inj_i.armed && (inj_i.point == INJ_RSP);
   assign inj_dati = inj_i.armed && (inj_i.point == INJ_DATI);
 
+  // A DAT bit index counts data, data parity, header, then header parity. The DAT registers hold
+  // header bytes after data bytes, so the index is moved to their order.
+  logic [8:0] dat_inj_bit;
+
+  always_comb begin
+    dat_inj_bit = inj_i.bit_idx;
+    if ((inj_i.bit_idx >= 9'(HalfW)) && (inj_i.bit_idx < 9'(HalfW + HalfBytes))) begin
+      dat_inj_bit = inj_i.bit_idx + 9'(DatHdrW);
+    end else if ((inj_i.bit_idx >= 9'(HalfW + HalfBytes)) &&
+                 (inj_i.bit_idx < 9'(HalfW + HalfBytes + DatHdrW))) begin
+      dat_inj_bit = inj_i.bit_idx - 9'(HalfBytes);
+    end
+  end
+
   // OUTBOUND CREDIT POOLS
   logic [CrdW-1:0] acq_crd;
   logic [CrdW-1:0] rel_crd;
@@ -278,7 +292,7 @@ module ckb_fab
       .data_i   ({dato_hdr_i, dato_data_i}),
       .par_i    ({dato_hpar, dato_par_i}),
       .inj_en_i (inj_dato),
-      .inj_bit_i(inj_i.bit_idx),
+      .inj_bit_i(dat_inj_bit),
       .valid_o  (fab_dato_valid_o),
       .data_o   (dato_tx_data),
       .par_o    (dato_tx_par),
@@ -498,7 +512,7 @@ module ckb_fab
       .arrive_o  (dati_arrive),
       .drop_i    (dati_drop),
       .inj_en_i  (inj_dati),
-      .inj_bit_i (inj_i.bit_idx),
+      .inj_bit_i (dat_inj_bit),
       .inj_fire_o(fire_dati),
       .valid_o   (dati_chk_valid),
       .data_o    (dati_chk_data),

@@ -794,8 +794,27 @@ module tb_fab;
     inj = '0;
     step(10);
     expect_fault(1, FC_DATO_HDR_PAR, since, 8'd50, "INJ_DATO header parity");
-    if (fire_count != fires + 5)
-      fail($sformatf("%0d injections fired, expected 5", fire_count - fires));
+    // DAT bit order: data 0 to 255, data parity 256 to 287, header 288 to 303, header parity
+    // 304 and 305
+    give_credits(0, 0, 2, 0);
+    inj = '{armed: 1'b1, point: INJ_DATO, bit_idx: 9'd259};
+    dato_valid = 1'b1;
+    step();
+    dato_valid = 1'b0;
+    inj = '0;
+    #0.1;
+    if (fab_dato_dpar != ~32'h8) fail("INJ_DATO bit 259 did not flip data parity bit 3");
+    step(2);
+    inj = '{armed: 1'b1, point: INJ_DATO, bit_idx: 9'd290};
+    dato_valid = 1'b1;
+    step();
+    dato_valid = 1'b0;
+    inj = '0;
+    #0.1;
+    if (fab_dato_hdr != (dato_hdr ^ 16'h4)) fail("INJ_DATO bit 290 did not flip header bit 2");
+    step(10);
+    if (fire_count != fires + 7)
+      fail($sformatf("%0d injections fired, expected 7", fire_count - fires));
   endtask
 
   task automatic test_link_loss();
