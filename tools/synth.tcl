@@ -1,0 +1,173 @@
+array set opt {threads 1 dont_use {} lefs {} macro_libs {} reset {}}
+array set opt $argv
+foreach key {top files sdc out libs} {
+  if {![info exists opt($key)]} {
+    error "synth.tcl: missing word '$key'"
+  }
+}
+file mkdir $opt(out)
+
+# LIBRARIES
+# The standard cells come first because the first library sets the units.
+foreach lib $opt(libs) {
+  read_liberty $lib
+}
+foreach lib $opt(macro_libs) {
+  read_liberty $lib
+}
+if {[llength $opt(dont_use)] > 0} {
+  set_dont_use $opt(dont_use)
+}
+foreach lef $opt(lefs) {
+  read_lef $lef
+}
+
+# SOURCES
+set sources {}
+set includes {}
+set list_file [open $opt(files)]
+foreach line [split [read $list_file] "\n"] {
+  set word [string trim $line]
+  if {$word eq "" || [string match "//*" $word] || [string match "#*" $word]} {
+    continue
+  }
+  if {[regexp {^\+incdir\+(.+)$} $word -> dir]} {
+    lappend includes $dir
+  } else {
+    lappend sources $word
+  }
+}
+close $list_file
+foreach dir $includes {
+  read_rtl -include $dir
+}
+read_rtl -top $opt(top) -ignore_assertions {*}$sources
+
+# SETTINGS
+set_thread_count $opt(threads)
+if {$opt(reset) ne ""} {
+  set_reset_inputs $opt(reset)
+}
+set_design_rules -same_polarity -no_loops
+read_sdc $opt(sdc)
+
+synthesize
+
+# REPORTS
+set dir $opt(out)
+report_results > $dir/results.txt
+report_worst_slack -max > $dir/wns.txt
+report_tns -max > $dir/tns.txt
+report_design_area > $dir/area.txt
+report_cell_usage > $dir/cells.txt
+report_memories > $dir/memories.txt
+report_checks -path_count 40 > $dir/paths.txt
+report_checks -path_count 1000000 -slack_max 0 -format end > $dir/failing_endpoints.txt
+report_estimate -path_count 4 > $dir/estimate.txt
+report_check_types -max_slew -max_capacitance -max_fanout -violators > $dir/design_rules.txt
+report_self_check > $dir/self_check.txt
+write_netlist $dir/$opt(top).v
+
+# SUMMARY BY UNIT
+# Failing endpoints are grouped by the instances that start and end them. The
+# worst path of each group is reported in full with its logic depth.
+proc unit_of {name} {
+  if {[string first "/" $name] < 0} {
+    return port
+  }
+  set parts [split [lindex [split $name "/"] 0] "."]
+  if {[lindex $parts 0] ne "u_core" || [llength $parts] < 3} {
+    return top
+  }
+  if {[string match "g_port*" [lindex $parts 1]]} {
+    return [lindex $parts 2]
+  }
+  return [lindex $parts 1]
+}
+
+proc endpoint {name} {
+  if {[string first "/" $name] < 0} {
+    return [get_ports $name]
+  }
+  return [get_pins $name]
+}
+
+set groups [dict create]
+set failing 0
+set report [open $dir/failing_endpoints.txt]
+foreach line [split [read $report] "\n"] {
+  if {![regexp {^Endpoint (\S+), slack (\S+), from (\S+)} $line -> end slack start]} {
+    continue
+  }
+  incr failing
+  set key "[unit_of $start] -> [unit_of $end]"
+  if {![dict exists $groups $key]} {
+    dict set groups $key [list 0 $slack $start $end]
+  }
+  set entry [dict get $groups $key]
+  dict set groups $key [lreplace $entry 0 0 [expr {[lindex $entry 0] + 1}]]
+}
+close $report
+
+set results [open $dir/results.txt]
+set text [read $results]
+close $results
+foreach key {cells registers area} {
+  if {![regexp -line "^$key (\\S+)\$" $text -> figure($key)]} {
+    error "synth.tcl: no '$key' in results.txt"
+  }
+}
+set macros [llength [get_cells -filter "is_macro == true" *]]
+
+set summary [open $dir/summary.txt w]
+puts $summary "cells: $figure(cells)"
+puts $summary "registers: $figure(registers)"
+puts $summary "macros: $macros"
+puts $summary "area (um2): $figure(area)"
+puts $summary "worst setup slack (ps): [format %.1f [worst_slack -max]]"
+puts $summary "total negative slack (ps): [format %.1f [total_negative_slack -max]]"
+puts $summary "failing endpoints: $failing"
+puts $summary ""
+puts $summary [format "%-28s %9s %12s  %s" "start -> end unit" endpoints "worst (ps)" "worst endpoint"]
+foreach key [dict keys $groups] {
+  lassign [dict get $groups $key] count slack start end
+  puts $summary [format "%-28s %9d %12.1f  %s" $key $count $slack $end]
+}
+close $summary
+
+# Logic depth counts the cells after the launching register or macro, and
+# buffers and inverters are counted apart because layout sizes them anew.
+proc path_depth {file} {
+  set depth 0
+  set buffers 0
+  set cells {}
+  set report [open $file]
+  foreach line [split [read $report] "\n"] {
+    if {![regexp {\-> \S+ \((\S+)\)} $line -> cell]} {
+      continue
+    }
+    lappend cells $cell
+  }
+  close $report
+  foreach cell [lrange $cells 1 end] {
+    incr depth
+    if {[regexp {^(BUF|INV|HB)} $cell]} {
+      incr buffers
+    }
+  }
+  return [list $depth $buffers [lindex $cells 0]]
+}
+
+set summary [open $dir/summary.txt a]
+puts $summary ""
+puts $summary "worst path of each group"
+foreach key [dict keys $groups] {
+  lassign [dict get $groups $key] count slack start end
+  set name [string map {" -> " "_to_"} $key]
+  report_checks -to [endpoint $end] > $dir/path_$name.txt
+  lassign [path_depth $dir/path_$name.txt] depth buffers launch
+  puts $summary "$key: slack $slack ps, $depth cells ($buffers buffers or inverters)"
+  puts $summary "  from $start ($launch)"
+  puts $summary "  to   $end"
+}
+close $summary
