@@ -52,9 +52,7 @@ module ckb_rd
 
   localparam int unsigned IssueDepth = 4;
   localparam int unsigned OutDepth = 5;
-  localparam int unsigned CreditW = $clog2(OutDepth + 1);
   localparam int unsigned PortIdxW = (NumPorts > 1) ? $clog2(NumPorts) : 1;
-  localparam int unsigned RowParLsb = HalfW;
   localparam int unsigned RowUsedW = HalfW + HalfBytes;
   localparam int unsigned RowBitW = 9;
 
@@ -67,16 +65,6 @@ module ckb_rd
     logic               upper;
     logic [RdSlotW-1:0] slot;
   } beat_info_t;
-
-  typedef struct packed {
-    logic [HalfW-1:0]     data;
-    logic [HalfBytes-1:0] par;
-    logic [AxiIdW-1:0]    id;
-    ckb_resp_e            resp;
-    logic                 last;
-    logic                 upper;
-    logic [RdSlotW-1:0]   slot;
-  } out_beat_t;
 
   typedef struct packed {
     logic [TrkW-1:0]      trk;
@@ -382,18 +370,16 @@ module ckb_rd
   end
 
   // READ PORT ARBITRATION
-  // Each port holds credits for its output queue, counting beats still in its pipeline. Only a
-  // beat that moves to a new row takes the read port, so one read serves every beat of a row.
-  logic [ CreditW-1:0] credit_q  [NumPorts];
+  // Only a beat that moves to a new row takes the read port, so one read serves every beat of a row.
+  logic [NumPorts-1:0] credit;
   logic [NumPorts-1:0] beat_ok;
   logic [NumPorts-1:0] read_req;
   logic [NumPorts-1:0] read_gnt;
   logic [PortIdxW-1:0] read_port;
   logic                read_any;
-  logic [NumPorts-1:0] out_pop;
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_req
-    assign beat_ok[p] = beat_valid[p] && (credit_q[p] != '0);
+    assign beat_ok[p] = beat_valid[p] && credit[p];
     assign read_req[p] = beat_ok[p] && beat_read[p];
     assign beat_issue[p] = beat_ok[p] && (!beat_read[p] || read_gnt[p]);
   end
@@ -414,22 +400,6 @@ module ckb_rd
     assign read_gnt  = read_req;
     assign read_port = '0;
     assign read_any  = read_req[0];
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned p = 0; p < NumPorts; p++) begin
-        credit_q[p] <= CreditW'(OutDepth);
-      end
-    end else begin
-      for (int unsigned p = 0; p < NumPorts; p++) begin
-        if (beat_issue[p] && !out_pop[p]) begin
-          credit_q[p] <= credit_q[p] - 1'b1;
-        end else if (out_pop[p] && !beat_issue[p]) begin
-          credit_q[p] <= credit_q[p] + 1'b1;
-        end
-      end
-    end
   end
 
   // ERROR INJECTION
@@ -481,118 +451,42 @@ module ckb_rd
       .rd_data_o(rob_rd_data)
   );
 
-  // READ PIPELINE AND OUTPUT QUEUES
+  // OUTPUT STAGES
   logic [NumPorts-1:0] rob_bad;
   logic [    TrkW-1:0] rob_bad_trk[NumPorts];
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_out
-    logic                       s1_valid_q;
-    logic                       s1_read_q;
-    logic                       s1_flip_q;
-    beat_info_t                 s1_info_q;
-    logic                       s2_valid_q;
-    logic                       s2_flip_q;
-    beat_info_t                 s2_info_q;
-    logic       [ RowUsedW-1:0] s2_row_q;  // also holds the row for the next beats
-    logic       [ RowUsedW-1:0] s2_row;
-    logic       [    HalfW-1:0] s2_data;
-    logic       [HalfBytes-1:0] s2_par;
-    logic                       s2_bad;
-    out_beat_t                  s2_out;
-    out_beat_t                  out_beat;
-    logic                       out_push_ready;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        s1_valid_q <= 1'b0;
-        s2_valid_q <= 1'b0;
-      end else begin
-        s1_valid_q <= beat_issue[p];
-        s2_valid_q <= s1_valid_q;
-      end
-    end
-
-    // Pipeline payload carries no reset
-    always_ff @(posedge clk_i) begin
-      if (beat_issue[p]) begin
-        s1_info_q <= beat_info[p];
-        s1_read_q <= read_gnt[p];
-        s1_flip_q <= inj_take && read_gnt[p];
-      end
-      if (s1_valid_q) begin
-        s2_info_q <= s1_info_q;
-        s2_flip_q <= s1_flip_q;
-      end
-      if (s1_valid_q && s1_read_q) begin
-        s2_row_q <= rob_rd_data[RowUsedW-1:0];
-      end
-    end
-
-    // The injected flip acts on this beat alone, so the held row stays as stored.
-    always_comb begin
-      s2_row = s2_row_q;
-      if (s2_flip_q && (inj_bit_q < RowBitW'(RowUsedW))) begin
-        s2_row[inj_bit_q] = ~s2_row_q[inj_bit_q];
-      end
-    end
-
-    assign s2_data = s2_info_q.zero ? '0 : s2_row[HalfW-1:0];
-    assign s2_par = s2_info_q.zero ? '1 : s2_row[RowParLsb+:HalfBytes];
-
-    // Rows that arrived with bad parity or an error status are already SLVERR and logged at ingress.
-    assign s2_bad = !s2_info_q.zero && (s2_info_q.resp == AXI_RESP_OKAY) && (odd_par_flit(
-        s2_data
-    ) != s2_par);
-    assign rob_bad[p] = s2_valid_q && s2_bad;
-    assign rob_bad_trk[p] = s2_info_q.trk;
-
-    always_comb begin
-      s2_out.data = s2_data;
-      s2_out.par = s2_par;
-      s2_out.id = s2_info_q.id;
-      s2_out.resp = s2_bad ? AXI_RESP_SLVERR : s2_info_q.resp;
-      s2_out.last = s2_info_q.last;
-      s2_out.upper = s2_info_q.upper;
-      s2_out.slot = s2_info_q.slot;
-    end
-
-    // Occupancy output unused
-    // verilator lint_off PINCONNECTEMPTY
-    ckb_fifo #(
-        .Width($bits(out_beat_t)),
+    ckb_rd_out #(
         .Depth(OutDepth)
     ) u_out (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .flush_i     (1'b0),
-        .push_valid_i(s2_valid_q),
-        .push_ready_o(out_push_ready),
-        .push_data_i (s2_out),
-        .pop_valid_o (r_valid_o[p]),
-        .pop_ready_i (r_ready_i[p]),
-        .pop_data_o  (out_beat),
-        .count_o     ()
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .credit_o      (credit[p]),
+        .issue_i       (beat_issue[p]),
+        .read_i        (read_gnt[p]),
+        .flip_i        (inj_take && read_gnt[p]),
+        .flip_bit_i    (inj_bit_q),
+        .trk_i         (beat_info[p].trk),
+        .id_i          (beat_info[p].id),
+        .resp_i        (beat_info[p].resp),
+        .zero_i        (beat_info[p].zero),
+        .last_i        (beat_info[p].last),
+        .upper_i       (beat_info[p].upper),
+        .slot_i        (beat_info[p].slot),
+        .row_i         (rob_rd_data[RowUsedW-1:0]),
+        .r_valid_o     (r_valid_o[p]),
+        .r_ready_i     (r_ready_i[p]),
+        .r_id_o        (r_id_o[p]),
+        .r_data_o      (r_data_o[p]),
+        .r_par_o       (r_par_o[p]),
+        .r_resp_o      (r_resp_o[p]),
+        .r_last_o      (r_last_o[p]),
+        .r_upper_o     (r_upper_o[p]),
+        .release_o     (slot_release[p]),
+        .release_slot_o(slot_release_idx[p]),
+        .bad_o         (rob_bad[p]),
+        .bad_trk_o     (rob_bad_trk[p])
     );
-    // verilator lint_on PINCONNECTEMPTY
-
-    assign out_pop[p] = r_valid_o[p] && r_ready_i[p];
-    assign r_id_o[p] = out_beat.id;
-    assign r_data_o[p] = out_beat.data;
-    assign r_par_o[p] = out_beat.par;
-    assign r_resp_o[p] = out_beat.resp;
-    assign r_last_o[p] = out_beat.last;
-    assign r_upper_o[p] = out_beat.upper;
-    assign slot_release[p] = out_pop[p] && out_beat.last;
-    assign slot_release_idx[p] = out_beat.slot;
-
-    // The linter takes the disable clause of these assertions for a synchronous use of the reset
-    // verilator lint_off SYNCASYNCNET
-    `CKB_ASSERT(a_out_room, s2_valid_q |-> out_push_ready)
-    `CKB_ASSERT(a_row_held,
-                beat_issue[p] && !beat_info[p].zero && !read_gnt[p] |-> !s1_valid_q
-                || s1_info_q.trk == beat_info[p].trk)
-    // verilator lint_on SYNCASYNCNET
-    `CKB_ASSERT_HANDSHAKE(a_r, r_valid_o[p], r_ready_i[p], out_beat)
   end
 
   // REORDER BUFFER FAULTS
@@ -631,6 +525,8 @@ module ckb_rd
 
   assign flush_done_o = flush_done_q;
 
+  // The linter takes the disable clause of these assertions for a synchronous use of the reset
+  // verilator lint_off SYNCASYNCNET
   `CKB_ASSERT_HANDSHAKE(a_rline, rline_valid_i, rline_ready_o, rline_i)
   `CKB_ASSERT(a_acq_hold, (acq_valid_o && !acq_ready_i) |=> acq_valid_o || force_q)
   `CKB_ASSERT(a_acq_stable, (acq_valid_o && !acq_ready_i) |=> $stable(acq_flit_o) || force_q)
@@ -640,5 +536,6 @@ module ckb_rd
   `CKB_COVER(c_row_reuse, beat_issue[0] && !beat_read[0] && !beat_info[0].zero)
   `CKB_COVER(c_read_contention, $countones(read_req) > 1)
   `CKB_COVER(c_inject, inj_take)
+  // verilator lint_on SYNCASYNCNET
 
 endmodule
