@@ -56,6 +56,8 @@ module ckb_fe_ax
 
   localparam int unsigned CtlW = 8 * AxiCtlBytes;
   localparam int unsigned XferW = AddrBytes + AxiCtlBytes + CtlW + AddrW;
+  localparam int unsigned SliceDepth = 4;
+  localparam int unsigned SliceCntW = $clog2(SliceDepth + 1);
 
   typedef struct packed {
     logic [AxiCtlBytes-1:0] ctl_par;
@@ -64,14 +66,17 @@ module ckb_fe_ax
     logic [AddrW-1:0] addr;
   } xfer_t;
 
-  // Check results and the counts taken at the pins travel beside the transfer. The counts are
-  // out of reach of the injected flip.
+  // The counts taken at the pins travel beside the transfer, out of reach of the injected flip
   typedef struct packed {
-    logic mute;  // ID, LEN or shape byte bad
-    logic attr_bad;  // address, cache or protection byte bad
     logic [BurstBeatW-1:0] beats;
     logic [LineCntW-1:0] lines;
     xfer_t xfer;
+  } pin_t;
+
+  typedef struct packed {
+    logic mute;  // ID, LEN or shape byte bad
+    logic attr_bad;  // address, cache or protection byte bad
+    pin_t pin;
   } slot_t;
 
   logic run_q;
@@ -79,9 +84,12 @@ module ckb_fe_ax
   logic [LineCntW-1:0] lines_q;
   logic room, take_pin;
   logic [CtlW-1:0] pin_ctl;
-  xfer_t pin_xfer, pin_in;
-  slot_t pin_slot, head_slot;
-  logic  slice_ready;
+  xfer_t pin_xfer, checked;
+  pin_t pin_d, pin_q;
+  logic pin_valid_q;
+  slot_t checked_slot, head_slot;
+  logic [SliceCntW-1:0] slice_count;
+  logic slice_room, slice_push_ready;
   logic  head_valid;
   // Control parity is spent at the pin check
   /* verilator lint_off UNUSEDSIGNAL */
@@ -128,7 +136,10 @@ module ckb_fe_ax
   assign room = !beats_q[WBeatCntW-1] && ({1'b0, len_i} <= ~beats_q[BurstBeatW-1:0]) &&
       (!IsWrite || (lines_q < LineCntW'(WaitLinesMax)));
 
-  assign ready_o = slice_ready && run_q && accept_en_i && (!valid_i || room);
+  // The pin register always moves on, so the slice behind it keeps a place for it
+  assign slice_room = ({1'b0, slice_count} + (SliceCntW + 1)'(pin_valid_q)) <
+      (SliceCntW + 1)'(SliceDepth);
+  assign ready_o = slice_room && run_q && accept_en_i && (!valid_i || room);
   assign take_pin = valid_i && ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -136,10 +147,10 @@ module ckb_fe_ax
       beats_q <= '0;
       lines_q <= '0;
     end else begin
-      beats_q <= beats_q + (take_pin ? WBeatCntW'(pin_slot.beats) : '0) -
+      beats_q <= beats_q + (take_pin ? WBeatCntW'(pin_d.beats) : '0) -
           WBeatCntW'(beat_done_i) - (retire ? WBeatCntW'(retire_beats) : '0);
       if (IsWrite) begin
-        lines_q <= lines_q + (take_pin ? pin_slot.lines : '0) - LineCntW'(close_i) -
+        lines_q <= lines_q + (take_pin ? pin_d.lines : '0) - LineCntW'(close_i) -
             (retire ? retire_lines : '0);
       end
     end
@@ -158,15 +169,43 @@ module ckb_fe_ax
     logic unused_retire;
     assign unused_retire = retire_i ^ (^retire_beats_i) ^ (^retire_lines_i);
     assign retire = accept && mute;
-    assign retire_beats = head_slot.beats;
+    assign retire_beats = head_slot.pin.beats;
     assign retire_lines = '0;
   end
 
+  // PIN REGISTER
+  assign pin_ctl = axi_ctl_bytes(
+      AxiIdW'(id_i), len_i, size_i, burst_i, lock_i, cache_i, qos_i, prot_i
+  );
+  assign pin_xfer = '{ctl_par: ctl_par_i, addr_par: addr_par_i, ctl: pin_ctl, addr: addr_i};
+
+  always_comb begin
+    pin_d.xfer  = pin_xfer;
+    pin_d.beats = BurstBeatW'(len_i) + 1'b1;
+    pin_d.lines = '0;
+    if (IsWrite) begin
+      pin_d.lines = line_pieces_m1(addr_i[PageOffW-1:0], len_i, walk_size(size_i, 3'(BusLog2)),
+                                   walk_burst(burst_i, len_i)) + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pin_valid_q <= 1'b0;
+    end else begin
+      pin_valid_q <= take_pin;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_pin) begin
+      pin_q <= pin_d;
+    end
+  end
+
   // INJECTION
-  // The flip and the parity check act as the transfer enters the pin register, so a burst that
-  // waits in the slice is reported at once.
   assign inj_hit = inj_i.armed && (inj_i.point == InjPoint) && !inj_fired_q;
-  assign inj_fire_o = inj_hit && take_pin;
+  assign inj_fire_o = inj_hit && pin_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -178,51 +217,44 @@ module ckb_fe_ax
     end
   end
 
-  assign pin_ctl = axi_ctl_bytes(
-      AxiIdW'(id_i), len_i, size_i, burst_i, lock_i, cache_i, qos_i, prot_i
-  );
-  assign pin_xfer = '{ctl_par: ctl_par_i, addr_par: addr_par_i, ctl: pin_ctl, addr: addr_i};
-  assign pin_in = inj_hit ? (pin_xfer ^ (XferW'(1) << inj_i.bit_idx)) : pin_xfer;
+  assign checked = inj_hit ? (pin_q.xfer ^ (XferW'(1) << inj_i.bit_idx)) : pin_q.xfer;
 
   // PARITY CHECK
   for (genvar b = 0; b < AddrBytes; b++) begin : g_addr_chk
-    assign addr_bad[b] = par_bad(pin_in.addr[8*b+:8], pin_in.addr_par[b]);
+    assign addr_bad[b] = par_bad(checked.addr[8*b+:8], checked.addr_par[b]);
   end
   for (genvar b = 0; b < AxiCtlBytes; b++) begin : g_ctl_chk
-    assign ctl_bad[b] = par_bad(pin_in.ctl[8*b+:8], pin_in.ctl_par[b]);
+    assign ctl_bad[b] = par_bad(checked.ctl[8*b+:8], checked.ctl_par[b]);
   end
 
-  // PIN SLICE
-  always_comb begin
-    pin_slot.xfer = pin_in;
-    pin_slot.mute = ctl_bad[CtlParId] || ctl_bad[CtlParLen] || ctl_bad[CtlParShape];
-    pin_slot.attr_bad = (|addr_bad) || ctl_bad[CtlParAttr] || ctl_bad[CtlParProt];
-    pin_slot.beats = BurstBeatW'(len_i) + 1'b1;
-    pin_slot.lines = '0;
-    if (IsWrite) begin
-      pin_slot.lines = line_pieces_m1(addr_i[PageOffW-1:0], len_i, walk_size(size_i, 3'(BusLog2)),
-                                      walk_burst(burst_i, len_i)) + 1'b1;
-    end
-  end
+  assign checked_slot = '{
+          mute: ctl_bad[CtlParId] || ctl_bad[CtlParLen] || ctl_bad[CtlParShape],
+          attr_bad: (|addr_bad) || ctl_bad[CtlParAttr] || ctl_bad[CtlParProt],
+          pin: '{beats: pin_q.beats, lines: pin_q.lines, xfer: checked}
+      };
 
-  ckb_skid #(
-      .Width($bits(slot_t))
+  // SLICE
+  ckb_fifo #(
+      .Width($bits(slot_t)),
+      .Depth(SliceDepth)
   ) u_slice (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (take_pin),
-      .in_ready_o (slice_ready),
-      .in_data_i  (pin_slot),
-      .out_valid_o(head_valid),
-      .out_ready_i(accept),
-      .out_data_o (head_slot)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(pin_valid_q),
+      .push_ready_o(slice_push_ready),
+      .push_data_i (checked_slot),
+      .pop_valid_o (head_valid),
+      .pop_ready_i (accept),
+      .pop_data_o  (head_slot),
+      .count_o     (slice_count)
   );
 
   assign accept = head_valid && (!out_valid_q || out_ready_i);
   assign mute_taken_o = accept && mute;
 
   // HEAD FIELDS
-  assign head = head_slot.xfer;
+  assign head = head_slot.pin.xfer;
   assign mute = head_slot.mute;
   assign head_id = head.ctl[0+:AxiIdW];
   assign head_len = head.ctl[8+:AxiLenW];
@@ -275,8 +307,8 @@ module ckb_fe_ax
         len: head_len,
         size: walked_size,
         burst: walked_burst,
-        count_beats: head_slot.beats,
-        count_lines: head_slot.lines
+        count_beats: head_slot.pin.beats,
+        count_lines: head_slot.pin.lines
     };
     if (mute) begin
       out_d.act = ACT_MUTE;
@@ -287,14 +319,14 @@ module ckb_fe_ax
   end
 
   // FAULTS
-  // A parity fault is reported as the transfer enters the pin register, and a window miss when
+  // A parity fault is reported as the transfer leaves the pin register, and a window miss when
   // the burst is decoded. A miss that meets a parity fault waits in its own register.
   always_comb begin
     pin_fault_d = '{valid: 1'b0, code: FC_NONE, index: 8'(PortIdx)};
-    if (take_pin && pin_slot.mute) begin
+    if (pin_valid_q && checked_slot.mute) begin
       pin_fault_d.valid = 1'b1;
       pin_fault_d.code  = CtlCode;
-    end else if (take_pin && pin_slot.attr_bad) begin
+    end else if (pin_valid_q && checked_slot.attr_bad) begin
       pin_fault_d.valid = 1'b1;
       pin_fault_d.code  = AddrCode;
     end
@@ -343,6 +375,7 @@ module ckb_fe_ax
   assign out_o = out_q;
 
   `CKB_ASSERT_HANDSHAKE(a_out, out_valid_o, out_ready_i, out_o)
+  `CKB_ASSERT(a_slice_never_full, pin_valid_q |-> slice_push_ready)
   `CKB_ASSERT(a_beats_limit, beats_q <= WBeatCntW'(FlowBeatMax))
   `CKB_ASSERT(a_beats_no_underflow, beat_done_i |-> (beats_q != '0))
   `CKB_ASSERT(a_lines_no_underflow, close_i |-> (lines_q != '0))

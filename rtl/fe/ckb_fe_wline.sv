@@ -43,6 +43,8 @@ module ckb_fe_wline
 );
 
   localparam int unsigned XferW = 1 + StrbW / 8 + StrbW + 1 + StrbW + DataW;
+  localparam int unsigned SliceDepth = 4;
+  localparam int unsigned SliceCntW = $clog2(SliceDepth + 1);
 
   typedef struct packed {
     logic last_par;
@@ -59,17 +61,20 @@ module ckb_fe_wline
     logic [DataW-1:0] data;
   } beat_t;
 
-  // The check result travels beside the beat through the pin slice
+  // The check result travels beside the beat through the slice
   typedef struct packed {
     logic  bad;
     xfer_t xfer;
   } slot_t;
 
   logic run_q;
-  logic slice_ready;
-  logic head_valid;
-  xfer_t pin_xfer, pin_in;
-  slot_t pin_slot, head_slot;
+  logic take_pin;
+  xfer_t pin_xfer, pin_q, checked;
+  logic pin_valid_q;
+  slot_t checked_slot, head_slot;
+  logic [SliceCntW-1:0] slice_count;
+  logic slice_room, slice_push_ready;
+  logic  head_valid;
   // Strobe and WLAST parity are spent at the pin check
   /* verilator lint_off UNUSEDSIGNAL */
   xfer_t head;
@@ -102,23 +107,33 @@ module ckb_fe_wline
   logic out_ready;
   ckb_fault_t fault_q;
 
-  // PIN SLICE
+  // PIN REGISTER
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       run_q <= 1'b0;
+      pin_valid_q <= 1'b0;
     end else begin
       run_q <= 1'b1;
+      pin_valid_q <= take_pin;
     end
   end
 
-  assign wready_o = slice_ready && run_q;
+  // The pin register always moves on, so the slice behind it keeps a place for it
+  assign slice_room = ({1'b0, slice_count} + (SliceCntW + 1)'(pin_valid_q)) <
+      (SliceCntW + 1)'(SliceDepth);
+  assign wready_o = slice_room && run_q;
+  assign take_pin = wvalid_i && wready_o;
   assign pin_xfer = {wlast_par_i, wstrb_par_i, wdata_par_i, wlast_i, wstrb_i, wdata_i};
 
+  always_ff @(posedge clk_i) begin
+    if (take_pin) begin
+      pin_q <= pin_xfer;
+    end
+  end
+
   // INJECTION
-  // The flip and the parity check act as the beat enters the pin register, so a beat that waits
-  // in the slice is reported at once.
   assign inj_hit = inj_i.armed && (inj_i.point == INJ_W) && !inj_fired_q;
-  assign inj_fire_o = inj_hit && wvalid_i && wready_o;
+  assign inj_fire_o = inj_hit && pin_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -130,29 +145,33 @@ module ckb_fe_wline
     end
   end
 
-  assign pin_in = inj_hit ? (pin_xfer ^ (XferW'(1) << inj_i.bit_idx)) : pin_xfer;
+  assign checked = inj_hit ? (pin_q ^ (XferW'(1) << inj_i.bit_idx)) : pin_q;
 
   // PARITY CHECK
   for (genvar i = 0; i < StrbW; i++) begin : g_data_chk
-    assign data_bad[i] = par_bad(pin_in.data[8*i+:8], pin_in.data_par[i]);
+    assign data_bad[i] = par_bad(checked.data[8*i+:8], checked.data_par[i]);
   end
   for (genvar j = 0; j < StrbW / 8; j++) begin : g_strb_chk
-    assign strb_bad[j] = par_bad(pin_in.strb[8*j+:8], pin_in.strb_par[j]);
+    assign strb_bad[j] = par_bad(checked.strb[8*j+:8], checked.strb_par[j]);
   end
-  assign pin_bad  = (|data_bad) || (|strb_bad) || par_bad(8'(pin_in.last), pin_in.last_par);
-  assign pin_slot = '{bad: pin_bad, xfer: pin_in};
+  assign pin_bad = (|data_bad) || (|strb_bad) || par_bad(8'(checked.last), checked.last_par);
+  assign checked_slot = '{bad: pin_bad, xfer: checked};
 
-  ckb_skid #(
-      .Width($bits(slot_t))
+  // SLICE
+  ckb_fifo #(
+      .Width($bits(slot_t)),
+      .Depth(SliceDepth)
   ) u_slice (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (wvalid_i && wready_o),
-      .in_ready_o (slice_ready),
-      .in_data_i  (pin_slot),
-      .out_valid_o(head_valid),
-      .out_ready_i(take),
-      .out_data_o (head_slot)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (1'b0),
+      .push_valid_i(pin_valid_q),
+      .push_ready_o(slice_push_ready),
+      .push_data_i (checked_slot),
+      .pop_valid_o (head_valid),
+      .pop_ready_i (take),
+      .pop_data_o  (head_slot),
+      .count_o     (slice_count)
   );
 
   assign head = head_slot.xfer;
@@ -176,7 +195,7 @@ module ckb_fe_wline
       end else if (beat_done) begin
         beat_valid_q <= 1'b0;
       end
-      fault_q <= '{valid: wvalid_i && wready_o && pin_bad, code: FC_W_PAR, index: 8'(PortIdx)};
+      fault_q <= '{valid: pin_valid_q && pin_bad, code: FC_W_PAR, index: 8'(PortIdx)};
     end
   end
 
@@ -270,6 +289,7 @@ module ckb_fe_wline
   assign busy_o = beat_valid_q || wline_valid_o || (mask_q != '0) || sent_q;
 
   `include "ckb_assert.svh"
+  `CKB_ASSERT(a_slice_never_full, pin_valid_q |-> slice_push_ready)
   `CKB_ASSERT_HANDSHAKE(a_wline, wline_valid_o, wline_ready_i, wline_o)
   `CKB_ASSERT(a_drop_is_last, wline_valid_o && (wline_o.kind == WL_DROP) |-> wline_o.last)
   `CKB_ASSERT(a_line_lanes_clean, wline_valid_o |-> ((wline_o.lpar | wline_o.mask) == '1))

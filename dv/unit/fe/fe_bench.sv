@@ -1192,8 +1192,25 @@ module fe_bench
     inject(INJ_R, 0);
     read_burst(mk(5, 40'h00_0008_4000, Parts - 1, BusLog2, 1));
     wait_idle();
-    if (inj_fires != 5) begin
-      $error("injection fired %0d times, want 5", inj_fires);
+    // Armed in the cycle after the handshake, while the transfer sits in the pin register
+    full_rate = 1;
+    b = mk(6, 40'h00_0008_5000, Parts - 1, BusLog2, 1);
+    b.flip[0] = 1;
+    b.pin_xor = 40'h8;
+    write_burst(b, 0, 0, -1);
+    do @(posedge clk); while (!(awvalid && awready));
+    inject(INJ_AW, 3);
+    wait_idle();
+    b = mk(7, 40'h00_0008_6000, Parts - 1, BusLog2, 1);
+    b.flip[1] = 1;
+    b.pin_xor = 40'h200;
+    read_burst(b);
+    do @(posedge clk); while (!(arvalid && arready));
+    inject(INJ_AR, 9);
+    wait_idle();
+    full_rate = 0;
+    if (inj_fires != 7) begin
+      $error("injection fired %0d times, want 7", inj_fires);
       errors++;
     end
     check_faults("injection");

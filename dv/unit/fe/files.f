@@ -1,5 +1,6 @@
 +incdir+rtl/common
 rtl/pkg/ckb_pkg.sv
+rtl/common/ckb_fifo.sv
 rtl/common/ckb_skid.sv
 rtl/fe/ckb_fe_pkg.sv
 rtl/fe/ckb_fe_ax.sv
