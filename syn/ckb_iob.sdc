@@ -1,0 +1,31 @@
+# CLOCK
+# Times are in picoseconds and loads in femtofarads, the units of the ASAP7
+# standard-cell libraries, which are read first.
+set clock_period 1739.0
+create_clock -name clk_i -period $clock_period [get_ports clk_i]
+
+# PORT BUDGETS
+set input_delay_max [expr {0.30 * $clock_period}]
+set input_delay_min [expr {0.05 * $clock_period}]
+set output_delay_max [expr {0.30 * $clock_period}]
+set output_delay_min [expr {0.05 * $clock_period}]
+
+set input_ports [delete_from_list [all_inputs] [get_ports clk_i]]
+set_input_delay -max $input_delay_max -clock clk_i $input_ports
+set_input_delay -min $input_delay_min -clock clk_i $input_ports
+set_output_delay -max $output_delay_max -clock clk_i [all_outputs]
+set_output_delay -min $output_delay_min -clock clk_i [all_outputs]
+
+# PORT ELECTRICAL
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $input_ports
+set_load 3.9 [all_outputs]
+
+# RESET
+# The reset port and the asynchronous reset tree are false paths before
+# placement, because that tree is unbuffered until layout builds it and its
+# timing would only measure the missing buffers. Layout times recovery and
+# removal once the tree exists, so it sets RESET_TIMED to 1.
+if {![info exists ::env(RESET_TIMED)] || !$::env(RESET_TIMED)} {
+  set_false_path -from [get_ports rst_ni]
+  set_false_path -to [all_registers -async_pins]
+}

@@ -1,0 +1,54 @@
+include tools/synth.mk
+
+SYN_TOP ?= ckb_iob_x1
+SYN_FILES ?= rtl/ckb_iob_x1.f
+SYN_SDC ?= syn/ckb_iob.sdc
+SYN_OUT ?= build/syn
+
+# LIBRARIES
+# Regular threshold cells, as the stock flow uses for ASAP7. The driving cell
+# in the constraints is of this threshold too.
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+SYN_VT ?= RVT
+SYN_LIB_DIR = $(PLATFORM_DIR)/lib/NLDM
+asap7_libs = $(addprefix $(SYN_LIB_DIR)/asap7sc7p5t_, \
+  AO_$(SYN_VT)_$(1)_nldm_211120.lib.gz \
+  INVBUF_$(SYN_VT)_$(1)_nldm_220122.lib.gz \
+  OA_$(SYN_VT)_$(1)_nldm_211120.lib.gz \
+  SEQ_$(SYN_VT)_$(1)_nldm_220123.lib \
+  SIMPLE_$(SYN_VT)_$(1)_nldm_211120.lib.gz)
+SYN_SLOW_LIBS = $(call asap7_libs,SS)
+SYN_FAST_LIBS = $(call asap7_libs,FF)
+SYN_MACRO_LIBS = $(SYN_LIB_DIR)/fakeregfile_128x64.lib
+SYN_LEFS = $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef \
+  $(PLATFORM_DIR)/lef/asap7sc7p5t_28_$(patsubst %VT,%,$(SYN_VT))_1x_220121a.lef \
+  $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+SYN_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+SYN_NETLIST = $(SYN_OUT)/synth/$(SYN_TOP).v
+SYN_SUMMARY = $(SYN_OUT)/summary.txt
+
+.PHONY: synth
+
+# The run fails if an input or report is missing, or if any of the three setup
+# figures at the slow corner is negative: the estimate after layout, the
+# netlist with wires by fan-out, and the netlist without wire load. Hold
+# before placement is reported only, because layout repairs hold once the
+# clock tree exists.
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@for file in $(SYN_SLOW_LIBS) $(SYN_FAST_LIBS) $(SYN_MACRO_LIBS) $(SYN_LEFS); do \
+	  test -f $$file || { echo "synth: missing $$file"; exit 1; }; done
+	@rm -rf $(SYN_OUT)/synth $(SYN_OUT)/sta_slow $(SYN_OUT)/sta_fast $(SYN_SUMMARY)
+	@mkdir -p $(SYN_OUT)/synth
+	$(call synth_netlist,$(SYN_FILES),$(SYN_TOP),$(SYN_SDC),$(SYN_OUT)/synth,$(SYN_SLOW_LIBS),$(SYN_MACRO_LIBS),$(SYN_LEFS),$(SYN_DONT_USE),rst_ni) || \
+	  { tail -20 $(SYN_OUT)/synth/synth.log; exit 1; }
+	$(call sta_netlist,$(SYN_NETLIST),$(SYN_TOP),$(SYN_SDC),$(SYN_OUT)/sta_slow,$(SYN_SLOW_LIBS) $(SYN_MACRO_LIBS)) || \
+	  { tail -20 $(SYN_OUT)/sta_slow/sta.log; exit 1; }
+	$(call sta_netlist,$(SYN_NETLIST),$(SYN_TOP),$(SYN_SDC),$(SYN_OUT)/sta_fast,$(SYN_FAST_LIBS) $(SYN_MACRO_LIBS)) || \
+	  { tail -20 $(SYN_OUT)/sta_fast/sta.log; exit 1; }
+	@python3 syn/summary.py --synth $(SYN_OUT)/synth --slow $(SYN_OUT)/sta_slow \
+	  --fast $(SYN_OUT)/sta_fast \
+	  --estimate "$$($(call synth_estimate,$(SYN_OUT)/synth/synth.log))" > $(SYN_SUMMARY)
+	@cat $(SYN_SUMMARY)
+	@python3 syn/summary.py --verdict $(SYN_SUMMARY)
