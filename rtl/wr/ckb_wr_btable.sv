@@ -295,7 +295,7 @@ module ckb_wr_btable
     );
 
     assign b_sel_load[p] = cand_any && (!b_valid_q[p] || b_fire[p]) &&
-        !(obs_pend_q[p] && !obs_take[p]);
+        !(obs_pend_q[p] && !obs_take[p]) && !((NumPorts > 1) && b_fire[p]);
     assign b_fire[p] = b_valid_q[p] && b_ready_i[p];
     assign resp = decerr_q[b_slot_q[p]] ? AXI_RESP_DECERR :
         (err_q[b_slot_q[p]] ? AXI_RESP_SLVERR : AXI_RESP_OKAY);
@@ -331,18 +331,31 @@ module ckb_wr_btable
     assign b_resp_o[p] = resp;
   end
 
-  // A B handshake is reported and frees its slot one port per cycle; the port holds its next B
-  // until then.
+  // A B handshake is reported and frees its slot one port per cycle. With several ports a port
+  // loads its next B only after its report is out, so no report is overwritten.
+
+  // rotating start, so a busy port cannot hold back the reports of the others
+  logic [PortIdxW-1:0] obs_start_q;
 
   always_comb begin
     obs_take = '0;
     obs_port = '0;
-    for (int p = NumPorts - 1; p >= 0; p--) begin
+    for (int k = NumPorts - 1; k >= 0; k--) begin
+      logic [PortIdxW-1:0] p;
+      p = PortIdxW'((int'(obs_start_q) + k) % NumPorts);
       if (obs_pend_q[p]) begin
         obs_take = '0;
         obs_take[p] = 1'b1;
-        obs_port = PortIdxW'(p);
+        obs_port = p;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      obs_start_q <= '0;
+    end else if (obs_valid) begin
+      obs_start_q <= (NumPorts > 1) ? PortIdxW'((int'(obs_port) + 1) % NumPorts) : '0;
     end
   end
 

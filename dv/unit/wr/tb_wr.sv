@@ -9,7 +9,12 @@ module tb_wr;
 `else
   localparam int unsigned NumTrk = NumWrTrk;
 `endif
+`ifdef TB_X4
+  localparam int unsigned NumPorts = 4;
+`else
   localparam int unsigned NumPorts = 1;
+`endif
+  localparam int unsigned KeyIds = (NumPorts > 1) ? 16 : 64;  // IDs per port
   localparam int unsigned NumLines = 1024;
 
   // TEST SETTINGS
@@ -228,9 +233,14 @@ module tb_wr;
     return 8'(entry) ^ 8'(lane * 37);
   endfunction
 
-  function automatic int dom_of(int id);
-    if (dmode == DMODE_PER_PORT) return 0;
-    return id;
+  // Bursts are keyed by port and ID, which is also the per-ID domain
+  function automatic int dom_of(int key);
+    if (dmode == DMODE_PER_PORT) return (key / KeyIds) * KeyIds;
+    return key;
+  endfunction
+
+  function automatic int pick_key();
+    return $urandom_range(NumPorts - 1) * KeyIds + $urandom_range(num_ids - 1);
   endfunction
 
   // ENTRY SOURCE
@@ -247,8 +257,8 @@ module tb_wr;
     w.first = first;
     w.last = last;
     w.resp = AXI_RESP_OKAY;
-    w.port = '0;
-    w.id = AxiIdW'(id);
+    w.port = PortW'(id / KeyIds);
+    w.id = AxiIdW'(id % KeyIds);
     w.laddr = line;
     w.apar = odd_par_addr({line, 6'd0});
     mask = '0;
@@ -286,14 +296,14 @@ module tb_wr;
         gen_parked = 1'b0;
       end
       // software keeps a failed domain quiet until it has cleared it
-      id = $urandom_range(num_ids - 1);
+      id = pick_key();
       while ((dmode != DMODE_RELAXED) && (dom_failed[dom_of(
           id
       )] || dom_hold[dom_of(
           id
       )])) begin
         @(posedge clk);
-        id = $urandom_range(num_ids - 1);
+        id = pick_key();
       end
       bursts_made++;
       binfo.id = id;
@@ -866,47 +876,49 @@ module tb_wr;
   // B CHECK
   always @(posedge clk) begin
     if (rst_n) begin
-      b_ready <= NumPorts'(chance(bready_pct));
-      if (b_valid[0] && b_ready[0]) begin
-        int id;
-        int burst;
-        id = int'(b_id[0]);
-        if (b_expect[id].size() == 0) begin
-          fail($sformatf("B for ID %0d with no burst outstanding", id));
-        end else begin
-          burst = b_expect[id].pop_front();
-          if ((b_resp[0] != bursts[burst].resp) &&
+      for (int p = 0; p < NumPorts; p++) b_ready[p] <= chance(bready_pct);
+      for (int p = 0; p < NumPorts; p++) begin
+        if (b_valid[p] && b_ready[p]) begin
+          int id;
+          int burst;
+          id = p * KeyIds + int'(b_id[p]);
+          if (b_expect[id].size() == 0) begin
+            fail($sformatf("B for ID %0d with no burst outstanding", id));
+          end else begin
+            burst = b_expect[id].pop_front();
+            if ((b_resp[p] != bursts[burst].resp) &&
               !(bursts[burst].exposed && (bursts[burst].resp == AXI_RESP_OKAY) &&
-                (b_resp[0] == AXI_RESP_SLVERR))) begin
-            fail($sformatf(
-                 "burst %0d ID %0d: B %s, expected %s",
-                 burst,
-                 id,
-                 b_resp[0].name(),
-                 bursts[burst].resp.name()
-                 ));
-          end
-          for (int k = 0; k < bursts[burst].entries.size(); k++) begin
-            int e;
-            e = bursts[burst].entries[k];
-            if (b_resp[0] == AXI_RESP_OKAY) begin
-              if (ents[e].is_write && !ents[e].acked) begin
-                fail($sformatf("burst %0d: B before write %0d is acknowledged", burst, e));
-              end
-            end else if (ents[e].is_write && !ents[e].visible) begin
-              // an unwritten line of a failed burst never becomes visible
-              tag_owner[e%256] = -1;
-              for (int j = 0; j < dom_pend[ents[e].dom].size(); j++) begin
-                if (dom_pend[ents[e].dom][j] == e) begin
-                  dom_pend[ents[e].dom].delete(j);
-                  break;
+                (b_resp[p] == AXI_RESP_SLVERR))) begin
+              fail($sformatf(
+                   "burst %0d ID %0d: B %s, expected %s",
+                   burst,
+                   id,
+                   b_resp[p].name(),
+                   bursts[burst].resp.name()
+                   ));
+            end
+            for (int k = 0; k < bursts[burst].entries.size(); k++) begin
+              int e;
+              e = bursts[burst].entries[k];
+              if (b_resp[p] == AXI_RESP_OKAY) begin
+                if (ents[e].is_write && !ents[e].acked) begin
+                  fail($sformatf("burst %0d: B before write %0d is acknowledged", burst, e));
+                end
+              end else if (ents[e].is_write && !ents[e].visible) begin
+                // an unwritten line of a failed burst never becomes visible
+                tag_owner[e%256] = -1;
+                for (int j = 0; j < dom_pend[ents[e].dom].size(); j++) begin
+                  if (dom_pend[ents[e].dom][j] == e) begin
+                    dom_pend[ents[e].dom].delete(j);
+                    break;
+                  end
                 end
               end
             end
+            if ((b_resp[p] != bursts[burst].resp) && (bursts[burst].resp == AXI_RESP_OKAY))
+              failed_bursts++;
+            bursts_done++;
           end
-          if ((b_resp[0] != bursts[burst].resp) && (bursts[burst].resp == AXI_RESP_OKAY))
-            failed_bursts++;
-          bursts_done++;
         end
       end
     end
