@@ -92,7 +92,15 @@ proc endpoint {name} {
   return [get_pins $name]
 }
 
+# Register families drop the bit indexes and the cell tag of a register name
+proc family_of {name} {
+  regsub {\$.*$} [lindex [split $name "/"] 0] "" name
+  regsub -all {\[[0-9]+\]} $name {[]} name
+  return $name
+}
+
 set groups [dict create]
+set families [dict create]
 set failing 0
 set report [open $dir/failing_endpoints.txt]
 foreach line [split [read $report] "\n"] {
@@ -106,6 +114,12 @@ foreach line [split [read $report] "\n"] {
   }
   set entry [dict get $groups $key]
   dict set groups $key [lreplace $entry 0 0 [expr {[lindex $entry 0] + 1}]]
+  set family [family_of $end]
+  if {![dict exists $families $family]} {
+    dict set families $family [list 0 $slack [family_of $start]]
+  }
+  set entry [dict get $families $family]
+  dict set families $family [lreplace $entry 0 0 [expr {[lindex $entry 0] + 1}]]
 }
 close $report
 
@@ -132,6 +146,12 @@ puts $summary [format "%-28s %9s %12s  %s" "start -> end unit" endpoints "worst 
 foreach key [dict keys $groups] {
   lassign [dict get $groups $key] count slack start end
   puts $summary [format "%-28s %9d %12.1f  %s" $key $count $slack $end]
+}
+puts $summary ""
+puts $summary [format "%9s %12s  %s" endpoints "worst (ps)" "failing register <- start of its worst path"]
+foreach family [dict keys $families] {
+  lassign [dict get $families $family] count slack start
+  puts $summary [format "%9d %12.1f  %s <- %s" $count $slack $family $start]
 }
 close $summary
 
