@@ -22,6 +22,10 @@ report_checks -path_delay max -group_path_count 20 -format full_clock_expanded \
   > $out/setup_paths.txt
 report_checks -path_delay min -group_path_count 20 -format full_clock_expanded \
   > $out/hold_paths.txt
+report_checks -path_delay max -group_path_count 100000 -slack_max 0 -format end \
+  > $out/setup_violators.txt
+report_checks -path_delay min -group_path_count 100000 -slack_max 0 -format end \
+  > $out/hold_violators.txt
 
 set summary [open $out/summary.txt w]
 puts $summary "worst setup slack (ps): [format %.1f [worst_slack -max]]"
