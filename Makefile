@@ -4,6 +4,7 @@ include tools/tools.mk
 include tools/cocotb.mk
 X1_FILES := dv/tb/x1_sim.f
 include dv/tests/x1.mk
+include syn/synth.mk
 
 BUILD := build
 VARIANTS := x1
