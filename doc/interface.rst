@@ -758,6 +758,10 @@ in the engines, copies shadow to active, and reopens them. Other ports keep runn
 with 48 writes in flight completes within 2,000 cycles. A shadow write made during a transfer is not
 lost: it marks the port for the next transfer.
 
+The QoS weight and caps act in the port arbiter of the four-port variant. On the one-port variant
+the QOS register is kept and transferred like the others, but the single port may use every tracker
+and slot.
+
 An apply requested during a flush or in the safe state is rejected (``APPLY_REJECTED``) and changes
 nothing. A flush that starts during a transfer aborts it (``APPLY_ABORTED``) and no port's active
 configuration changes.
