@@ -2,7 +2,7 @@
 module ckb_fab_req
   import ckb_pkg::*;
 #(
-    parameter int unsigned StarveLimit = 8  // release flits an eligible acquire flit may wait behind
+    parameter int unsigned StarveLimit = 8  // release flits an eligible acquire flit waits behind
 ) (
     input logic clk_i,
     input logic rst_ni,

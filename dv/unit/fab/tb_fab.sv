@@ -339,7 +339,8 @@ module tb_fab;
                               input logic [7:0] index, input string what);
     int found = 0;
     foreach (fault_log[i]) begin
-      if (fault_log[i].port == port && fault_log[i].code == code && fault_log[i].cycle >= since) begin
+      if (fault_log[i].port == port && fault_log[i].code == code &&
+          fault_log[i].cycle >= since) begin
         found = 1;
         if (fault_log[i].cycle - since > FaultLatencyMax)
           fail($sformatf("%s: fault late by %0d cycles", what, fault_log[i].cycle - since));
