@@ -88,6 +88,10 @@ module ckb_ctrl
   logic [LinkHoldW-1:0] link_count_d, link_count_q;
   ckb_port_cfg_t [NumPorts-1:0] active_d, active_q;
   ckb_fault_t fault_d, fault_q;
+  logic [NumPorts-1:0] accept_en_d, accept_en_q;  // output copies of the state, for fan-out
+  logic safe_d, safe_q;
+  logic flush_d, flush_q;
+  logic link_en_d, link_en_q;
 
   logic flush_start;
   logic ports_ready;
@@ -239,6 +243,18 @@ module ckb_ctrl
     endcase
   end
 
+  // OUTPUT FLOPS
+  always_comb begin
+    unique case (state_d)
+      STATE_RUN: accept_en_d = ~pending_d;
+      STATE_SAFE: accept_en_d = '1;
+      default: accept_en_d = '0;
+    endcase
+    safe_d = (state_d == STATE_SAFE);
+    flush_d = (state_d == STATE_FLUSH) || (state_d == STATE_SAFE);
+    link_en_d = (link_d == LINK_ON);
+  end
+
   // FAULTS
   always_comb begin
     fault_d = '0;
@@ -263,6 +279,10 @@ module ckb_ctrl
       link_count_q <= '0;
       active_q <= {NumPorts{PortCfgReset}};
       fault_q <= '0;
+      accept_en_q <= '1;
+      safe_q <= 1'b0;
+      flush_q <= 1'b0;
+      link_en_q <= 1'b1;
     end else begin
       state_q <= state_d;
       apply_q <= apply_d;
@@ -277,6 +297,10 @@ module ckb_ctrl
       link_count_q <= link_count_d;
       active_q <= active_d;
       fault_q <= fault_d;
+      accept_en_q <= accept_en_d;
+      safe_q <= safe_d;
+      flush_q <= flush_d;
+      link_en_q <= link_en_d;
     end
   end
 
@@ -287,11 +311,11 @@ module ckb_ctrl
   assign state_o = state_q;
   assign apply_status_o = apply_q;
   assign active_cfg_o = active_q;
-  assign accept_en_o = (state_q == STATE_RUN) ? ~pending_q : (state_q == STATE_SAFE) ? '1 : '0;
-  assign safe_o = (state_q == STATE_SAFE);
-  assign flush_o = (state_q == STATE_FLUSH) || (state_q == STATE_SAFE);
+  assign accept_en_o = accept_en_q;
+  assign safe_o = safe_q;
+  assign flush_o = flush_q;
   assign flush_force_o = force_q;
-  assign link_en_o = (link_q == LINK_ON);
+  assign link_en_o = link_en_q;
   assign fault_o = fault_q;
 
   // Only the flush limit is used here
@@ -310,6 +334,9 @@ module ckb_ctrl
   `CKB_ASSERT(pending_only_busy, (pending_q != '0) |-> (apply_q == APPLY_BUSY))
   `CKB_ASSERT(flush_closes_ports, (state_q == STATE_FLUSH) |-> (accept_en_o == '0))
   `CKB_ASSERT(force_only_in_flush, force_q |-> flush_o)
+  `CKB_ASSERT(outputs_follow_state,
+              !state_bad && !$past(state_bad) |-> (safe_q == (state_q == STATE_SAFE)) &&
+              (flush_q == (state_q != STATE_RUN)) && (link_en_q == (link_q == LINK_ON)))
   `CKB_ASSERT(safe_after_flush, (safe_o && !$past(safe_o)) |-> $past(state_q == STATE_FLUSH))
   `CKB_ASSERT(no_resume_after_forced,
               (forced_seen_q && (state_q == STATE_SAFE)) |=> (state_q == STATE_SAFE))
