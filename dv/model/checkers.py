@@ -136,6 +136,7 @@ class WriteCheckers:
         self.pending = defaultdict(list)  # line -> pieces not yet matched
         self.unmatched = []
         self.seq = {}
+        self.epoch = 0  # bridge resets seen; a chain never spans one
         self.records = 0
         self.errors = []
         home.on_write.append(self._on_write)
@@ -146,9 +147,9 @@ class WriteCheckers:
         target = addr if self.translate is None else self.translate(port, addr)
         key = None
         if mode == DMODE_PER_ID:
-            key = ("id", port, awid)
+            key = ("id", port, awid, self.epoch)
         elif mode == DMODE_PER_PORT:
-            key = ("port", port)
+            key = ("port", port, self.epoch)
         burst = Burst(len(self.bursts), cycle, port, awid, addr, awlen, mode, key, target is None)
         self.bursts.append(burst)
         self.open_bursts[(port, awid)].append(burst)
@@ -200,6 +201,7 @@ class WriteCheckers:
                 burst.abandoned = True
         self.open_bursts.clear()
         self.seq.clear()
+        self.epoch += 1
 
     # HOME SIDE
     def _on_write(self, record):
@@ -223,13 +225,19 @@ class WriteCheckers:
             self._error(record.cycle, f"domain {record.domain} write-line seq {record.seq} follows {last}")
 
     def _match(self, record, log_index):
-        candidates = self.pending.get(record.line, [])
-        for start in sorted(candidates, key=lambda piece: (piece.burst.order, piece.index)):
+        # A line is never applied after its burst's B, so such pieces cannot be in this write-line.
+        # An unwritten piece whose B is still to come can be taken into a merged group when a
+        # later piece of its domain covers all of its bytes; the bytes cannot tell the two apart.
+        candidates = sorted((piece for piece in self.pending.get(record.line, [])
+                             if piece.burst.b_cycle is None or piece.burst.b_cycle >= record.cycle),
+                            key=lambda piece: (piece.burst.order, piece.index))
+        for start in candidates:
             group = []
             mask = 0
             data = bytearray(LINE_BYTES)
             piece = start
-            while piece is not None and piece.record is None and piece.line == record.line:
+            while (piece is not None and piece.record is None and piece.line == record.line
+                   and (piece.burst.b_cycle is None or piece.burst.b_cycle >= record.cycle)):
                 group.append(piece)
                 mask |= piece.mask
                 for offset in range(LINE_BYTES):

@@ -186,3 +186,19 @@ def test_sequence_gap_in_an_ordered_domain_is_reported():
     check.b_response(now, 0, 4, RESP_OKAY)
     with pytest.raises(AssertionError, match="seq 9 follows 7"):
         check.final()
+
+
+def test_unwritten_line_before_a_reset_is_not_merged_into_a_later_write():
+    home = HomeModel()
+    check = WriteCheckers(home)
+    bridge, now = owned_bridge(home, [0x1000])
+    check.write(now, 0, 7, 0x1000, 1, 5, BURST_INCR, full_line_beats(0x10), DMODE_PER_ID)
+    check.b_response(now + 1, 0, 7, RESP_SLVERR)
+    check.reset(now + 2)
+    check.write(now + 10, 0, 7, 0x1000, 1, 5, BURST_INCR, full_line_beats(0x20), DMODE_PER_ID)
+    bridge.now = now + 20
+    bridge.write_line(0x1000, line_data(0x20), domain=7, seq=0)
+    now = run(home, [bridge], now + 20, 100)
+    check.b_response(now, 0, 7, RESP_OKAY)
+    check.final()
+    assert check.summary()["applied"] == 1

@@ -1,3 +1,5 @@
+import random
+
 import cocotb
 from cocotb.triggers import ClockCycles
 
@@ -402,3 +404,62 @@ async def bridge_waits_for_acknowledge_low_after_reset(dut):
         env.write(awid=number, addr=0x4F_9000 + 0x40 * number, length=2)
     await env.wait_all()
     await env.finish()
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def link_drops_at_chosen_flits(dut):
+    """The fabric drops its acknowledge right after a data beat, a snoop-response and a read beat."""
+    env = X1Env(dut, seed=92, backpressure=0.2, gaps=0.1, home_options=dict(jitter=20))
+    await env.start()
+    rng = random.Random(92)
+    cpus = [env.add_cpu(agent) for agent in (11, 12)]
+    shared = [0x5E_0000 + 0x40 * line for line in range(8)]
+    for round_number, channel in enumerate(("dato", "srsp", "dati")):
+        base = 0x5F_0000 + 0x1_0000 * round_number
+        handles = []
+        for _ in range(60):
+            if rng.random() < 0.7:
+                line = rng.choice(shared + [base + 0x40 * rng.randrange(64)])
+                handles.append(env.write(awid=rng.randrange(8), addr=line, length=rng.choice([1, 2, 4])))
+                handles[-1].expect.resp = {bm.OKAY, bm.SLVERR}
+                handles[-1].expect.lines = []
+            else:
+                read = env.read(arid=rng.randrange(8), addr=base + 0x8000 + 0x40 * rng.randrange(64), length=2,
+                                check_data=False)
+                read.allowed_resp = {bm.OKAY, bm.SLVERR}
+            if rng.random() < 0.5:
+                rng.choice(cpus).write(rng.choice(shared) + 40, env.random_bytes(8))
+        target = 1 + rng.randrange(4)
+        seen = []
+
+        def trigger(cycle, flit_channel, what, channel=channel, seen=seen, target=target):
+            if flit_channel == channel and env.fabric.link.up:
+                seen.append(cycle)
+                if len(seen) == target:
+                    env.fabric.link_reset()
+
+        env.fabric.link.on_flit.append(trigger)
+        downs = env.fabric.link.counts["link_down"]
+        await env.fabric.wait_for(lambda: env.fabric.link.counts["link_down"] > downs, 20000,
+                                  f"a drop after {target} {channel} flits")
+        env.fabric.link.on_flit.remove(trigger)
+        env.log.info("round %d: acknowledge dropped after %s flit in cycle %d", round_number, channel, seen[-1])
+        env.expect_fault(24, seen[-1])
+        env.allowed_faults.update({19, 20, 21, 23})
+        env.fatal_expected = True
+        env.checkers.allow_stale = True
+        env.checkers.strict_seq = False
+        await env.wait_all(timeout_cycles=20000)
+        await env.fabric.link_up(timeout_cycles=5000)
+        await env.fabric.wait_for(lambda: all(cpu.idle() for cpu in cpus), 20000, "CPU programs")
+        await ClockCycles(dut.clk, 200)
+        if env.home.owned_lines(0):
+            env.error(f"round {round_number}: bridge owns {len(env.home.owned_lines(0))} lines after the link")
+        if env.home.stale:
+            env.error(f"round {round_number}: {env.home.stale} stale release-class messages")
+        await env.reset()
+        env.status_base = len(env.expected_faults)
+        env.fatal_expected = False
+    env.write(awid=1, addr=0x5F_F000, length=2)
+    await env.wait_all()
+    await env.finish(check_status=False)
