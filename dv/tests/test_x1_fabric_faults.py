@@ -463,3 +463,47 @@ async def link_drops_at_chosen_flits(dut):
     env.write(awid=1, addr=0x5F_F000, length=2)
     await env.wait_all()
     await env.finish(check_status=False)
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def flush_with_writes_in_flight_and_snoops(dut):
+    """A software flush with 48 writes in flight on contended lines completes within 4,000 cycles."""
+    env = X1Env(dut, seed=93, backpressure=0, gaps=0, home_options=dict(jitter=30))
+    await env.start()
+    rng = random.Random(93)
+    cpus = [env.add_cpu(agent) for agent in (13, 14, 15)]
+    shared = [0x5D_0000 + 0x40 * line for line in range(12)]
+    handles = []
+    for number in range(48):
+        line = rng.choice(shared)
+        handles.append(env.write(awid=number % 8, addr=line, length=2, strobes=[0xFFFFFFFF, 0]))
+        handles[-1].expect.resp = {bm.OKAY, bm.SLVERR}
+        handles[-1].expect.lines = []
+        rng.choice(cpus).write(rng.choice(shared) + 32 + rng.randrange(4) * 8, env.random_bytes(8))
+    await env.fabric.wait_for(lambda: env.fabric.link.counts["req"] > 30, 5000, "traffic on REQ")
+
+    start = env.fabric.now()
+    await env.reg_write(bm.REG_CMD, bm.CMD_FLUSH)
+    await env.wait_state(bm.STATE_SAFE, timeout_cycles=4000)
+    took = env.fabric.now() - start
+    env.log.info("flush completed in %d cycles", took)
+    if took > 4000:
+        env.error(f"flush took {took} cycles, the limit is 4,000")
+    for handle in handles:
+        await handle.wait()
+    await env.fabric.wait_for(lambda: all(cpu.idle() for cpu in cpus), 10000, "CPU programs")
+    await env.fabric.wait_idle()
+    if env.home.owned_lines(0):
+        env.error(f"bridge owns {len(env.home.owned_lines(0))} lines after the flush")
+    if env.home.stale:
+        env.error(f"{env.home.stale} stale release-class messages at the home")
+
+    state = await env.reg_read(bm.REG_STATE)
+    if (state >> 3) & 1:
+        env.error(f"STATE {state:#x} shows a forced end after a flush that reached no limit")
+    # Lines ended by the flush failed their per-ID domains, which stay failed until cleared
+    await env.resume()
+    await env.clear_failed_domains(range(8))
+    again = env.write(awid=2, addr=shared[0], length=2)
+    await again.wait()
+    await env.finish()
