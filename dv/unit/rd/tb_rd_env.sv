@@ -14,6 +14,7 @@ module tb_rd_env
   localparam int unsigned IdsPerPort = (NumPorts == 1) ? 64 : 16;
   localparam int unsigned DrainCycles = 400000;
   localparam int unsigned RowBitsUsed = HalfW + HalfBytes;
+  localparam int unsigned RateSlack = 2;  // cycles of pipeline start
   localparam int unsigned HeldBit = LineAddrW - 1;  // lines the responder holds back
 
   typedef enum int unsigned {
@@ -32,6 +33,7 @@ module tb_rd_env
     logic                 upper;
     logic                 piece_end;
     logic                 maybe_flip;  // ROB row read that an injection may hit
+    logic                 may_end;     // a forced end may answer the piece instead
   } exp_beat_t;
 
   typedef struct {
@@ -242,6 +244,7 @@ module tb_rd_env
       beat.last = last && (k == piece.nbeats - 1);
       beat.piece_end = (k == piece.nbeats - 1);
       beat.maybe_flip = !zero;
+      beat.may_end = force_window && !zero;
       if (zero) begin
         beat.data = '0;
         beat.par  = '1;
@@ -387,12 +390,16 @@ module tb_rd_env
   int unsigned r_ready_pct = 85;
   logic [NumPorts-1:0] r_stalled = '0;
   logic [NumPorts-1:0] mid_piece = '0;
+  logic [NumPorts-1:0] piece_ended = '0;
+  int unsigned forced_pieces = 0;
+  logic force_window = 1'b0;
   logic [AxiIdW-1:0] mid_id[NumPorts];
   int unsigned flips_fired = 0;
   int unsigned flips_seen = 0;
   longint unsigned first_beat_cycle = 0;
   longint unsigned last_beat_cycle = 0;
   int unsigned window_beats = 0;
+  int unsigned port_beats[NumPorts];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -407,6 +414,7 @@ module tb_rd_env
           end
           last_beat_cycle = cycle;
           window_beats++;
+          port_beats[p]++;
         end
       end
     end
@@ -429,6 +437,22 @@ module tb_rd_env
       errors++;
     end
     want = expect_q[port][id].pop_front();
+
+    // A piece caught by a forced end answers every beat with zero data and SLVERR.
+    if (want.may_end) begin
+      if (!mid_piece[port]) begin
+        piece_ended[port] = (r_data[port] == '0) && (r_par[port] == '1) &&
+            (r_resp[port] == AXI_RESP_SLVERR);
+        if (piece_ended[port]) begin
+          forced_pieces++;
+        end
+      end
+      if (piece_ended[port]) begin
+        want.data = '0;
+        want.par  = '1;
+        want.resp = AXI_RESP_SLVERR;
+      end
+    end
     mid_piece[port] = !want.piece_end;
     mid_id[port] = r_id[port];
 
@@ -562,23 +586,35 @@ module tb_rd_env
     end
   endtask
 
-  // Beats queue up behind a closed R channel, then must leave at the stated rate.
+  // Beats queue up behind closed R channels, then must leave at the rate that bounds them: one beat
+  // per cycle on each port and one reorder buffer read per cycle in all.
   task automatic rate_phase(input string name, input shape_e shape, input int unsigned id_span,
-                            input int unsigned count, input real want_per_cycle);
-    real rate;
+                            input int unsigned count, input int unsigned rows_per_piece);
+    int unsigned cycles;
+    int unsigned bound;
     r_ready_pct   = 0;
     acq_ready_pct = 100;
-    make_bursts(count, shape, id_span, 0, 1'b0);
+    for (int unsigned b = 0; b < count; b++) begin
+      make_piece(b % NumPorts, rand_range(0, id_span - 1), 1'b1, 1'b1, 1'b0, AXI_RESP_OKAY, shape,
+                 1'b0);
+    end
     while (pieces.size() != 0) @(posedge clk);
     repeat (3 * MaxDelay + 50) @(posedge clk);
     window_beats = 0;
+    port_beats   = '{default: 0};
     r_ready_pct  = 100;
     drain(name);
-    rate = real'(window_beats) / real'(last_beat_cycle - first_beat_cycle + 1);
-    $display("tb_rd: %0d ports: %s: %0d beats at %0.3f beats per cycle", NumPorts, name,
-             window_beats, rate);
-    if (rate < want_per_cycle) begin
-      $error("%s: %0.3f beats per cycle, want at least %0.3f", name, rate, want_per_cycle);
+    cycles = int'(last_beat_cycle - first_beat_cycle + 1);
+    bound  = count * rows_per_piece;
+    foreach (port_beats[p]) begin
+      if (port_beats[p] > bound) begin
+        bound = port_beats[p];
+      end
+    end
+    $display("tb_rd: %0d ports: %s: %0d beats in %0d cycles, bound %0d", NumPorts, name,
+             window_beats, cycles, bound);
+    if (cycles > bound + RateSlack) begin
+      $error("%s: %0d cycles for %0d beats, bound %0d", name, cycles, window_beats, bound);
       errors++;
     end
     r_ready_pct   = 85;
@@ -745,6 +781,38 @@ module tb_rd_env
     drain("one port stalled");
   endtask
 
+  // A forced end in mid-traffic: pieces still waiting for data end with SLVERR, the rest return
+  // their data, late beats are dropped quietly, and full traffic runs again afterwards.
+  task automatic force_traffic_phase();
+    int unsigned sent;
+    force_window  = 1'b1;
+    forced_pieces = 0;
+    proto_faults  = 0;
+    make_bursts(NumBursts / 4, SHAPE_RANDOM, IdsPerPort, 6, 1'b0);
+    repeat (rand_range(200, 400)) @(posedge clk);
+    flush = 1'b1;
+    repeat (rand_range(0, 30)) @(posedge clk);
+    // The engine registers the force, so a read-once may still leave in the cycle it rises.
+    flush_force <= 1'b1;
+    repeat (2) @(posedge clk);
+    sent = acq_count;
+    repeat (rand_range(1, 40)) @(posedge clk);
+    flush_force <= 1'b0;
+    check_count("read-onces during the forced end", acq_count - sent, 0);
+    repeat (5) @(posedge clk);
+    if (!flush_done && pieces.size() == 0) begin
+      $error("flush not done after the forced end in traffic");
+      errors++;
+    end
+    flush = 1'b0;
+    drain("forced end in traffic");
+    force_window = 1'b0;
+    $display("tb_rd: %0d ports: %0d pieces ended by force", NumPorts, forced_pieces);
+    make_bursts(NumBursts / 4, SHAPE_RANDOM, IdsPerPort, 6, 1'b0);
+    drain("traffic after the forced end in traffic");
+    check_count("faults from late data in traffic", proto_faults, 0);
+  endtask
+
   // SEQUENCE
   initial begin
     done_o = 1'b0;
@@ -769,11 +837,11 @@ module tb_rd_env
     drain("random pieces on two IDs");
 
     if (NumPorts == 1) begin
-      rate_phase("rate, lines on one ID", SHAPE_LINE, 1, 40, 1.0);
-      rate_phase("rate, one-beat pieces on one ID", SHAPE_ONE, 1, 40, 1.0);
-      rate_phase("rate, narrow pieces on many IDs", SHAPE_NARROW, IdsPerPort, 40, 1.0);
+      rate_phase("rate, lines on one ID", SHAPE_LINE, 1, 40, 2);
+      rate_phase("rate, one-beat pieces on one ID", SHAPE_ONE, 1, 40, 1);
+      rate_phase("rate, narrow pieces on many IDs", SHAPE_NARROW, IdsPerPort, 40, 2);
     end else begin
-      rate_phase("rate, half beats on all ports", SHAPE_HALF, IdsPerPort, 40, 1.9);
+      rate_phase("rate, half beats on all ports", SHAPE_HALF, IdsPerPort, 40, 2);
       stall_phase();
     end
 
@@ -783,6 +851,7 @@ module tb_rd_env
     proto_phase();
     inject_phase(rand_range(0, RowBitsUsed - 1));
     check_count("unexpected timeouts", timeout_faults, 0);
+    force_traffic_phase();
     reset_phase();
 
     $display("tb_rd: %0d ports: %0d beats, %0d errors", NumPorts, total_beats, errors);
