@@ -53,23 +53,29 @@ module ckb_safety
 
   // INJECTION
   ckb_inj_t inj_q, inj_d;
+  ckb_inj_t inj_cur;
   logic wdog_fire;
   logic tmo_fire;
   logic inj_done;
 
-  assign tmo_fire = inj_q.armed && (inj_q.point == INJ_TMO) && tick_o;
+  // An arm request is passed on in its own cycle, so a flip armed by a register write acts on a
+  // transfer in the cycle after the write. A fire in that cycle disarms it.
+  always_comb begin
+    inj_cur = inj_q;
+    if (inj_arm_i) begin
+      inj_cur.armed   = 1'b1;
+      inj_cur.point   = inj_point_i;
+      inj_cur.bit_idx = inj_bit_i;
+    end
+  end
+
+  assign tmo_fire = inj_cur.armed && (inj_cur.point == INJ_TMO) && tick_o;
   assign inj_done = (inj_fire_i != '0) || wdog_fire || tmo_fire;
 
-  // A new arm in the cycle an older flip fires replaces it.
   always_comb begin
-    inj_d = inj_q;
+    inj_d = inj_cur;
     if (inj_done) begin
       inj_d.armed = 1'b0;
-    end
-    if (inj_arm_i) begin
-      inj_d.armed   = 1'b1;
-      inj_d.point   = inj_point_i;
-      inj_d.bit_idx = inj_bit_i;
     end
   end
 
@@ -81,10 +87,8 @@ module ckb_safety
     end
   end
 
-  assign inj_o       = inj_q;
-  // The arm request shows at once, because the register file samples its read data a cycle
-  // before the access phase.
-  assign inj_armed_o = inj_q.armed || inj_arm_i;
+  assign inj_o       = inj_cur;
+  assign inj_armed_o = inj_cur.armed;
 
   // PRESCALER
   // Only the tick divider of the global configuration is used here.
@@ -122,7 +126,7 @@ module ckb_safety
     if (tmo_fire) begin
       tmo_fault_d.valid = 1'b1;
       tmo_fault_d.code  = FC_TO_GRANT;
-      tmo_fault_d.index = inj_q.bit_idx[7:0];
+      tmo_fault_d.index = inj_cur.bit_idx[7:0];
     end
   end
 
@@ -141,8 +145,8 @@ module ckb_safety
       .obs_wrline_i(obs_wrline_i),
       .obs_wack_i  (obs_wack_i),
       .obs_b_i     (obs_b_i),
-      .inj_en_i    (inj_q.armed && (inj_q.point == INJ_WDOG)),
-      .inj_bit_i   (inj_q.bit_idx[2:0]),
+      .inj_en_i    (inj_cur.armed && (inj_cur.point == INJ_WDOG)),
+      .inj_bit_i   (inj_cur.bit_idx[2:0]),
       .inj_fire_o  (wdog_fire),
       .fault_o     (wdog_fault),
       .fault_ack_o (wdog_fault_ack)

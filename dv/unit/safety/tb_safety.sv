@@ -291,6 +291,8 @@ module tb_safety;
     inj_arm   = 1'b1;
     inj_point = INJ_REQ;
     inj_bit   = 9'd77;
+    #0.1;
+    if (!inj.armed || inj.point != INJ_REQ || !inj_armed) fail("arm not passed on in its cycle");
     step();
     inj_arm = 1'b0;
     step();
@@ -303,6 +305,15 @@ module tb_safety;
     inj_fire = '0;
     step();
     if (inj_armed || inj.armed) fail("fire did not disarm");
+    // a fire in the cycle of the arm request consumes it
+    inj_arm = 1'b1;
+    inj_point = INJ_SNP;
+    inj_fire[5] = 1'b1;
+    step();
+    inj_arm  = 1'b0;
+    inj_fire = '0;
+    #0.1;
+    if (inj_armed) fail("fire in the arm cycle did not consume the arm");
     // forced timeout on the next tick
     event_log_cycle.delete();
     event_log_code.delete();
