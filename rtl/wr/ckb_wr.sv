@@ -83,6 +83,23 @@ module ckb_wr
 
   assign link_lost = link_up_q && !link_up_i;
 
+  // CONTROL INPUTS
+  // Registered here, so their fan-out to every tracker starts at a flop.
+  logic flush_q, flush_force_q;
+  logic [3:0] retry_max_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_q <= 1'b0;
+      flush_force_q <= 1'b0;
+      retry_max_q <= RetryMaxReset;
+    end else begin
+      flush_q <= flush_i;
+      flush_force_q <= flush_force_i;
+      retry_max_q <= retry_max_i;
+    end
+  end
+
   // RESPONSES
   logic rsp_valid_q;
   // verilator lint_off UNUSEDSIGNAL
@@ -154,9 +171,9 @@ module ckb_wr
       .fail_a_valid_i  (alloc_fail_valid),
       .fail_a_dom_i    (alloc_fail_dom),
       .fail_a_tag_i    (alloc_fail_tag),
-      .fail_b_valid_i  (commit_fail_valid),
-      .fail_b_dom_i    (commit_fail_dom),
-      .fail_b_tag_i    (commit_fail_tag),
+      .fail_b_valid_i  (commit_fail_valid_q),
+      .fail_b_dom_i    (commit_fail_dom_q),
+      .fail_b_tag_i    (commit_fail_tag_q),
       .fail_clr_i      (dom_fail_clr_i),
       .failed_o        (dom_failed_o),
       .fail_tag_o      (dom_fail_tag)
@@ -231,7 +248,7 @@ module ckb_wr
       .rd_en_o          (alloc_rd_en),
       .rd_addr_o        (alloc_rd_addr),
       .rd_data_i        (buf_rd_data),
-      .flush_i          (flush_i)
+      .flush_i          (flush_q)
   );
 
   // TRACKER TABLE
@@ -285,9 +302,9 @@ module ckb_wr
       .acq_ready_i       (acq_ready_i),
       .acq_flit_o        (acq_flit_o),
       .acq_apar_o        (acq_apar_o),
-      .retry_max_i       (retry_max_i),
-      .flush_i           (flush_i),
-      .flush_force_i     (flush_force_i),
+      .retry_max_i       (retry_max_q),
+      .flush_i           (flush_q),
+      .flush_force_i     (flush_force_q),
       .link_lost_i       (link_lost),
       .tick_i            (tick_i),
       .timeout_limit_i   (timeout_limit_i),
@@ -374,6 +391,27 @@ module ckb_wr
       .quiet_o        (commit_quiet)
   );
 
+  // A line's outcome reaches the burst table and the failed domains a cycle later. The next
+  // commit decision is two cycles away, so it still sees the failure.
+  ckb_line_end_t line_end_q;
+  logic commit_fail_valid_q;
+  logic [DomW-1:0] commit_fail_dom_q;
+  logic [SeqW-1:0] commit_fail_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_end_q <= '0;
+      commit_fail_valid_q <= 1'b0;
+      commit_fail_dom_q <= '0;
+      commit_fail_tag_q <= '0;
+    end else begin
+      line_end_q <= line_end;
+      commit_fail_valid_q <= commit_fail_valid;
+      commit_fail_dom_q <= commit_fail_dom;
+      commit_fail_tag_q <= commit_fail_tag;
+    end
+  end
+
   // WRITE BUFFER
   logic buf_rd_en, buf_rd_en_q;
   logic [RowAddrW-1:0] buf_rd_addr;
@@ -428,7 +466,7 @@ module ckb_wr
   logic slot_to_valid, slot_to_ack;
   logic [WrSlotW-1:0] slot_to_idx;
 
-  assign wack_clear = flush_force_i || link_lost;
+  assign wack_clear = flush_force_q || link_lost;
   assign wack_taken = wack_valid;
 
   ckb_wr_btable #(
@@ -440,7 +478,7 @@ module ckb_wr
       .free_valid_o     (free_slot_valid),
       .free_slot_o      (free_slot),
       .cur_slot_o       (cur_slot),
-      .line_end_i       (line_end),
+      .line_end_i       (line_end_q),
       .wack_valid_i     (wack_valid),
       .wack_slot_i      (WrSlotW'(rsp_flit_q.txn)),
       .wack_dom_i       (rsp_flit_q.domain),

@@ -141,7 +141,8 @@ module ckb_wr_alloc
     end
   end
 
-  // free tracker, after this cycle's allocation
+  // Free tracker. A tracker allocated in this cycle may still be picked, but the next
+  // allocation is two cycles away and sees the picker's next result.
   // verilator lint_off UNUSEDSIGNAL
   logic [NumTrk-1:0] free_onehot;  // the index is used
   // verilator lint_on UNUSEDSIGNAL
@@ -154,7 +155,7 @@ module ckb_wr_alloc
   ) u_free_pick (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (~busy_i & ~alloc_onehot_o),
+      .req_i    (~busy_i),
       .advance_i(1'b0),
       .onehot_o (free_onehot),
       .idx_o    (free_idx),

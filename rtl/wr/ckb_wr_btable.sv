@@ -46,7 +46,7 @@ module ckb_wr_btable
   localparam int unsigned PortIdxW = (NumPorts > 1) ? $clog2(NumPorts) : 1;
 
   // SLOT STATE
-  logic [NumSlots-1:0] busy_q, busy_d;
+  logic [NumSlots-1:0] busy_q;
   logic [NumSlots-1:0] last_q, err_q, decerr_q, sent_q, done_q;
   logic [NumSlots-1:0] mw_q;  // completes with a line merged into a newer burst
   logic [NumSlots-1:0] head_q, pred_valid_q;
@@ -379,11 +379,13 @@ module ckb_wr_btable
   logic free_any;
   logic [WrSlotW-1:0] cur_slot_q[NumPorts];
 
+  // The slot on offer is left out of the next pick, so a slot taken this cycle is never offered
+  // again; the pick stays clear of this cycle's entry.
+  logic [NumSlots-1:0] offered;
+
   always_comb begin
-    busy_d = busy_q & ~freed;
-    if (evt_first) begin
-      busy_d[evt_i.slot] = 1'b1;
-    end
+    offered = '0;
+    offered[free_slot_o] = free_valid_o;
   end
 
   ckb_wr_pick #(
@@ -392,7 +394,7 @@ module ckb_wr_btable
   ) u_free_pick (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (~busy_d),
+      .req_i    (~busy_q & ~offered),
       .advance_i(1'b0),
       .onehot_o (free_onehot),
       .idx_o    (free_idx),

@@ -86,10 +86,25 @@ module ckb_wr_commit
   logic [1:0] pipe_writes;
   logic can_rel, can_write;
 
-  assign can_rel = (held_rel_q < HeldW'(RelDepth)) && (rel_crd_i > CrdW'(held_rel_q));
-  assign can_write = can_rel && (held_dat_q <= HeldW'(2 * DatLines - 2)) &&
-      (dat_crd_i >= CrdW'(held_dat_q) + CrdW'(2)) &&
-      ((wack_out_q + 7'(pipe_writes)) < 7'(MaxWackOutstanding));
+  // Registered, so they lag the counters by a cycle. Picks are two cycles apart, so the flags
+  // seen by a pick already count the pick before it.
+  logic can_rel_q, can_write_q;
+
+  assign can_rel   = can_rel_q;
+  assign can_write = can_write_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      can_rel_q   <= 1'b0;
+      can_write_q <= 1'b0;
+    end else begin
+      can_rel_q <= (held_rel_q < HeldW'(RelDepth)) && (rel_crd_i > CrdW'(held_rel_q));
+      can_write_q <= (held_rel_q < HeldW'(RelDepth)) && (rel_crd_i > CrdW'(held_rel_q)) &&
+          (held_dat_q <= HeldW'(2 * DatLines - 2)) &&
+          (dat_crd_i >= CrdW'(held_dat_q) + CrdW'(2)) &&
+          ((wack_out_q + 7'(pipe_writes)) < 7'(MaxWackOutstanding));
+    end
+  end
 
   // PICK
   commit_op_t a_q, b_q;
@@ -431,6 +446,8 @@ module ckb_wr_commit
   `CKB_ASSERT(a_dat_room, written |-> dat_push_ready)
   `CKB_ASSERT(a_wack_limit, written |-> (wack_out_q < 7'(MaxWackOutstanding)))
   `CKB_ASSERT(a_pick_spacing, pick |=> !pick)
+  // the failed-domain update of one decision lands before the next decision
+  `CKB_ASSERT(a_decide_spacing, decide |=> !decide)
   `CKB_ASSERT(a_held_rel_range, held_rel_q <= HeldW'(RelDepth))
   `CKB_ASSERT(a_held_dat_range, held_dat_q <= HeldW'(2 * DatLines))
   `CKB_ASSERT(a_commit_in_chain, (pick && (pick_op.kind == OPK_WRITE)) |-> !hold_i[pick_idx])
