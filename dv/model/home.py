@@ -60,6 +60,7 @@ class Txn:
         self.arrival = arrival
         self.started = False
         self.snoops = {}  # agent -> tag
+        self.owners_snooped = {}  # agent -> it was the owner when snooped
         self.wait_release = set()
         self.cancelled = False
 
@@ -348,6 +349,10 @@ class HomeModel:
             if txn is not None and txn.snoops.get(agent) == msg.txn:
                 del txn.snoops[agent]
             line.sharers.discard(agent)
+            was_owner = txn is not None and txn.owners_snooped.get(agent, False)
+            if not msg.pending and was_owner and line.owner != agent:
+                self._error(agent, f"RETURNED for {addr:#x} after its own release-class message ended "
+                                   f"its ownership")
             if line.owner == agent:
                 if msg.pending:
                     if txn is not None:
@@ -543,6 +548,7 @@ class HomeModel:
         tag = port.free_tags.popleft()
         port.snoops[tag] = addr
         txn.snoops[target] = tag
+        txn.owners_snooped[target] = self.lines[addr].owner == target
         snoop = Msg(OP_SNP_INV, txn=tag, addr=addr)
         delay = self._jitter()
         if delay:

@@ -364,3 +364,19 @@ def test_swapped_write_acks_break_h9_once():
         bridge.write_line(line, pattern(seq), slot=seq, seq=seq)
     run(home, [bridge], now, 100)
     assert [msg.seq for _, msg in bridge.got(OP_WR_ACK)] == [1, 0, 2]
+
+
+def test_returned_after_the_owner_wrote_the_line_is_an_error():
+    home = HomeModel()
+    bridge = Bridge(home, snoop_answer=None)
+    cpu = CpuModel(home, 6)
+    bridge.get_own(LINE_A)
+    now = run(home, [bridge, cpu], 0, 70)
+    cpu.write(LINE_A, b"\x01")
+    now = run(home, [bridge, cpu], now, 40)
+    (_, snoop), = bridge.got(OP_SNP_INV)
+    bridge.now = now
+    bridge.write_line(LINE_A, pattern(2))
+    home.send(BRIDGE, Msg(OP_SNP_RSP, txn=snoop.txn, addr=LINE_A, pending=False), now + 1)
+    run(home, [bridge, cpu], now, 100)
+    assert any("RETURNED" in error for error in home.errors)
