@@ -304,6 +304,7 @@ module tb_rd_env
   int acq_budget = -1;  // read-onces still accepted, or no limit
   int unsigned acq_count = 0;
   ckb_dat_hdr_t stray_q[$];  // beats for no read-once
+  logic dat_hold = 1'b0;
 
   function automatic logic pending_has(input int unsigned txn);
     foreach (pending[i]) begin
@@ -359,7 +360,7 @@ module tb_rd_env
         dati_valid <= 1'b1;
         dati_hdr   <= stray_q.pop_front();
         dati_perr  <= 1'b0;
-      end else if (pending.size() != 0 && ($urandom % 4) != 0) begin
+      end else if (pending.size() != 0 && ($urandom % 4) != 0 && !dat_hold) begin
         int unsigned pick;
         pick = $urandom % pending.size();
         if (pending[pick].due <= cycle) begin
@@ -407,6 +408,10 @@ module tb_rd_env
     end else begin
       for (int unsigned p = 0; p < NumPorts; p++) begin
         r_ready[p] <= (($urandom % 100) < r_ready_pct) && !r_stalled[p];
+        if (r_valid[p] && port_idle[p]) begin
+          $error("port %0d shows idle with an R beat waiting", p);
+          errors++;
+        end
         if (r_valid[p] && r_ready[p]) begin
           check_beat(p);
           if (window_beats == 0) begin
@@ -695,6 +700,36 @@ module tb_rd_env
     repeat (10) @(posedge clk);
     check_count("protocol faults", proto_faults, 2);
     check_count("protocol fault index", last_proto_index, 7);
+
+    // A beat ahead of its own read-once is refused too, whichever tracker the piece took.
+    proto_faults = 0;
+    acq_budget   = 0;
+    make_piece(0, 0, 1'b1, 1'b1, 1'b0, AXI_RESP_OKAY, SHAPE_LINE, 1'b0);
+    while (pieces.size() != 0) @(posedge clk);
+    repeat (10) @(posedge clk);
+    for (int unsigned t = 0; t < NumTrk; t++) begin
+      stray_q.push_back('{rsvd: '0, err: 1'b0, beat: 1'b0, txn: TxnW'(t)});
+    end
+    repeat (NumTrk + 10) @(posedge clk);
+    check_count("protocol faults for early beats", proto_faults, NumTrk);
+    acq_budget = -1;
+    drain("beats ahead of the read-once");
+  endtask
+
+  // Every tracker can hold a read-once again once late beats have drained.
+  task automatic capacity_phase();
+    int unsigned sent;
+    while (pending.size() != 0) @(posedge clk);
+    repeat (20) @(posedge clk);
+    dat_hold = 1'b1;
+    acq_ready_pct = 100;
+    sent = acq_count;
+    make_bursts(NumTrk + 12, SHAPE_LINE, IdsPerPort, 0, 1'b0);
+    repeat (400) @(posedge clk);
+    check_count("read-onces in flight at once", acq_count - sent, NumTrk);
+    dat_hold = 1'b0;
+    acq_ready_pct = 80;
+    drain("all trackers in flight");
   endtask
 
   task automatic inject_phase(input int unsigned bit_index);
@@ -773,6 +808,13 @@ module tb_rd_env
       end
     end while ((left != 0 || pieces.size() != 0) && wait_cycles < 100000);
     check_count("beats left on the open ports", left, 0);
+    repeat (20) @(posedge clk);
+    for (int unsigned p = 1; p < NumPorts; p++) begin
+      if (port_idle[p] !== 1'b1) begin
+        $error("port %0d not idle while only port 0 holds reads", p);
+        errors++;
+      end
+    end
     if (r_valid[0] !== 1'b1 || port_idle[0] !== 1'b0) begin
       $error("stalled port shows no beat or shows idle");
       errors++;
@@ -852,6 +894,7 @@ module tb_rd_env
     inject_phase(rand_range(0, RowBitsUsed - 1));
     check_count("unexpected timeouts", timeout_faults, 0);
     force_traffic_phase();
+    capacity_phase();
     reset_phase();
 
     $display("tb_rd: %0d ports: %0d beats, %0d errors", NumPorts, total_beats, errors);
