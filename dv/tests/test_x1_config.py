@@ -266,3 +266,20 @@ async def small_qos_caps(dut):
     await env.wait_all()
     env.check_memory()
     await env.finish()
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def window_miss_behind_queued_bursts(dut):
+    env = X1Env(dut, seed=40, backpressure=0, gaps=0)
+    await env.start()
+    await env.set_window(0, bm.Window(en=True, size_log2=24, base=0, target=0))
+
+    # The miss must still be reported within 16 cycles of its own handshake
+    for number in range(8):
+        env.write(awid=number, addr=0x10_0000 + 0x200 * number, length=8)
+    env.write(awid=20, addr=0x400_0000, length=2)
+    await env.wait_all()
+    for number in range(8):
+        env.read(arid=number, addr=0x20_0000 + 0x200 * number, length=8)
+    env.read(arid=20, addr=0x400_0000, length=2)
+    await env.finish()
