@@ -413,7 +413,7 @@ module ckb_wr
   end
 
   // WRITE BUFFER
-  logic buf_rd_en, buf_rd_en_q;
+  logic buf_rd_en, commit_rd_q;
   logic [RowAddrW-1:0] buf_rd_addr;
   logic [ BufRowW-1:0] buf_rd_raw;
 
@@ -435,13 +435,15 @@ module ckb_wr
   );
 
   // ERROR INJECTION
-  // The flip lands on the first row read after arming; it stays spent until the arm drops.
+  // The flip lands on the first row read by the commit stage after arming, where the lane check
+  // follows at once; merge reads are left alone because new bytes may overwrite the flipped lane.
+  // It stays spent until the arm drops.
   logic inj_spent_q;
   logic inj_fire;
   logic [8:0] inj_bit;
   logic [BufRowW-1:0] inj_mask;
 
-  assign inj_fire = buf_rd_en_q && inj_i.armed && (inj_i.point == INJ_WBUF) && !inj_spent_q;
+  assign inj_fire = commit_rd_q && inj_i.armed && (inj_i.point == INJ_WBUF) && !inj_spent_q;
   assign inj_bit = (inj_i.bit_idx >= 9'(BufRowW)) ? (inj_i.bit_idx - 9'(BufRowW)) : inj_i.bit_idx;
   assign inj_mask = inj_fire ? (BufRowW'(1) << inj_bit) : '0;
   assign buf_rd_data = buf_rd_raw ^ inj_mask;
@@ -449,10 +451,10 @@ module ckb_wr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      buf_rd_en_q <= 1'b0;
+      commit_rd_q <= 1'b0;
       inj_spent_q <= 1'b0;
     end else begin
-      buf_rd_en_q <= buf_rd_en;
+      commit_rd_q <= commit_rd_en;
       if (inj_fire) begin
         inj_spent_q <= 1'b1;
       end else if (!inj_i.armed) begin

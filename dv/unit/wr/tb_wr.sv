@@ -930,6 +930,11 @@ module tb_wr;
       for (int i = 0; i < 4; i++) begin
         if (fault[i].valid) begin
           fault_seen[fault[i].code]++;
+          // the engine's share of the 16 cycles from a flip to the fault outputs is 8
+          if ((fault[i].code == FC_WBUF_PAR) && (int'(now) - inj_fire_at > 8)) begin
+            fail($sformatf("buffer parity fault %0d cycles after the flip", int'(now) - inj_fire_at
+                 ));
+          end
           if (!allowed_faults[fault[i].code]) begin
             fail($sformatf("unexpected fault %s index %0d", fault[i].code.name(), fault[i].index));
           end
@@ -940,6 +945,8 @@ module tb_wr;
 
   // CONTROL: FLUSH, LINK, INJECTION, TICKS AND FAILED DOMAINS
   int injections_left;
+  int inj_fired;
+  int inj_fire_at;
   int inject_next;
   int link_down_until;
 
@@ -979,6 +986,8 @@ module tb_wr;
       // one-shot flips of a buffer row
       if (inj.armed && inj_fire) begin
         inj <= '0;
+        inj_fired++;
+        inj_fire_at = now;
         expose_all();
       end else if (!inj.armed && (injections_left > 0) && (int'(now) >= inject_next)) begin
         injections_left--;
@@ -1287,6 +1296,9 @@ module tb_wr;
       else if (flush_done_at - flush_started > 4000)
         fail($sformatf("flush took %0d cycles", flush_done_at - flush_started));
       else $display("wr %s: flush done after %0d cycles", test_name, flush_done_at - flush_started);
+    end
+    if (fault_seen[FC_WBUF_PAR] != inj_fired) begin
+      fail($sformatf("%0d flips, %0d buffer parity faults", inj_fired, fault_seen[FC_WBUF_PAR]));
     end
     for (int c = 0; c < 32; c++) begin
       if (required_faults[c] && (fault_seen[c] == 0))
