@@ -268,6 +268,7 @@ module ckb_rd
   logic         [    HalfW-1:0] dat_data_q;
   logic         [HalfBytes-1:0] dat_par_q;
   logic                         dat_perr_q;
+  logic         [   NumTrk-1:0] dat_trk_q;
   logic                         dat_write;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -284,13 +285,15 @@ module ckb_rd
       dat_data_q <= dati_data_i;
       dat_par_q  <= dati_par_i;
       dat_perr_q <= dati_perr_i;
+      for (int unsigned t = 0; t < NumTrk; t++) begin
+        dat_trk_q[t] <= (dati_hdr_i.txn == TxnW'(t));
+      end
     end
   end
 
   // TRACKERS
   logic       [  NumTrk-1:0] cand     [NumPorts];
-  logic       [NumPorts-1:0] sel;
-  logic       [    TrkW-1:0] sel_trk  [NumPorts];
+  logic       [  NumTrk-1:0] sel      [NumPorts];
   logic       [NumPorts-1:0] done;
   logic       [    TrkW-1:0] done_trk [NumPorts];
   ckb_rline_t                trk_piece[  NumTrk];
@@ -314,12 +317,12 @@ module ckb_rd
       .issued_i       (issue_sent),
       .issued_trk_i   (issue_out.trk),
       .dat_valid_i    (dat_valid_q),
+      .dat_trk_i      (dat_trk_q),
       .dat_hdr_i      (dat_hdr_q),
       .dat_perr_i     (dat_perr_q),
       .dat_write_o    (dat_write),
       .cand_o         (cand),
       .sel_i          (sel),
-      .sel_trk_i      (sel_trk),
       .done_i         (done),
       .done_trk_i     (done_trk),
       .piece_o        (trk_piece),
@@ -348,7 +351,6 @@ module ckb_rd
         .rst_ni      (rst_ni),
         .cand_i      (cand[p]),
         .sel_o       (sel[p]),
-        .sel_trk_o   (sel_trk[p]),
         .piece_i     (trk_piece),
         .slot_i      (trk_slot),
         .zero_i      (trk_zero),

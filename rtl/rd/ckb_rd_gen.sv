@@ -9,12 +9,11 @@ module ckb_rd_gen
 
     // PIECE SELECTION
     input  logic       [ NumTrk-1:0] cand_i,
-    output logic                     sel_o,
-    output logic       [   TrkW-1:0] sel_trk_o,
-    input  ckb_rline_t               piece_i  [NumTrk],
-    input  logic       [RdSlotW-1:0] slot_i   [NumTrk],
+    output logic       [ NumTrk-1:0] sel_o,            // picked piece, one-hot or none
+    input  ckb_rline_t               piece_i[NumTrk],
+    input  logic       [RdSlotW-1:0] slot_i [NumTrk],
     input  logic       [ NumTrk-1:0] zero_i,
-    input  ckb_resp_e                resp_i   [NumTrk],
+    input  ckb_resp_e                resp_i [NumTrk],
 
     // BEATS
     output logic                     beat_valid_o,
@@ -40,28 +39,27 @@ module ckb_rd_gen
   // SELECTION
   logic [TrkIdxW-1:0] gnt_idx;
   logic               gnt_valid;
+  logic [ NumTrk-1:0] gnt;
+  logic               pick;
   logic               stage_ready;
   logic               stage_valid;
   logic [   TrkW-1:0] stage_trk;
   logic               stage_pop;
 
-  // One-hot grant unused
-  // verilator lint_off PINCONNECTEMPTY
   ckb_rr_arb #(
       .N(NumTrk)
   ) u_arb (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (cand_i),
-      .advance_i  (sel_o),
-      .gnt_o      (),
+      .advance_i  (pick),
+      .gnt_o      (gnt),
       .gnt_idx_o  (gnt_idx),
       .gnt_valid_o(gnt_valid)
   );
-  // verilator lint_on PINCONNECTEMPTY
 
-  assign sel_o = gnt_valid && stage_ready;
-  assign sel_trk_o = TrkW'(gnt_idx);
+  assign pick  = gnt_valid && stage_ready;
+  assign sel_o = pick ? gnt : '0;
 
   // Two staged pieces let one-beat pieces go out every cycle with a registered selection.
   // Occupancy output unused
@@ -73,9 +71,9 @@ module ckb_rd_gen
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_valid_i(sel_o),
+      .push_valid_i(pick),
       .push_ready_o(stage_ready),
-      .push_data_i (sel_trk_o),
+      .push_data_i (TrkW'(gnt_idx)),
       .pop_valid_o (stage_valid),
       .pop_ready_i (stage_pop),
       .pop_data_o  (stage_trk),

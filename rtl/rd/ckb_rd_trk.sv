@@ -24,17 +24,17 @@ module ckb_rd_trk
     input logic [TrkW-1:0] issued_trk_i,
 
     // DATA IN, REGISTERED
-    input  logic         dat_valid_i,
+    input  logic                      dat_valid_i,
+    input  logic         [NumTrk-1:0] dat_trk_i,    // tracker named by txn, one-hot or none
     // verilator lint_off UNUSEDSIGNAL
-    input  ckb_dat_hdr_t dat_hdr_i,    // reserved bits unused
+    input  ckb_dat_hdr_t              dat_hdr_i,    // reserved bits unused
     // verilator lint_on UNUSEDSIGNAL
-    input  logic         dat_perr_i,
-    output logic         dat_write_o,
+    input  logic                      dat_perr_i,
+    output logic                      dat_write_o,
 
     // RETURN
     output logic       [  NumTrk-1:0] cand_o    [NumPorts],
-    input  logic       [NumPorts-1:0] sel_i,
-    input  logic       [    TrkW-1:0] sel_trk_i [NumPorts],
+    input  logic       [  NumTrk-1:0] sel_i     [NumPorts],  // one-hot or none
     input  logic       [NumPorts-1:0] done_i,
     input  logic       [    TrkW-1:0] done_trk_i[NumPorts],
     output ckb_rline_t                piece_o   [  NumTrk],
@@ -72,18 +72,19 @@ module ckb_rd_trk
   logic [NumTrk-1:0] head_q, head_d;
   logic [NumTrk-1:0] sel_q, sel_d;
   logic [NumTrk-1:0] has_next_q, has_next_d;
-  logic [TrkW-1:0] next_q[NumTrk];
-  logic [TrkW-1:0] next_d[NumTrk];
+  logic [NumTrk-1:0] has_prev_q, has_prev_d;  // head passes on when the previous piece is picked
+  logic [TrkW-1:0] prev_q[NumTrk];
+  logic [TrkW-1:0] prev_d[NumTrk];
   logic [AgeW-1:0] age_q [NumTrk];
   logic [AgeW-1:0] age_d [NumTrk];
   logic [NumTrk-1:0] to_seen_q, to_seen_d;
   logic [NumTrk-1:0] to_pend_q, to_pend_d;
-  ckb_rline_t               piece_q      [ NumTrk];
-  logic       [RdSlotW-1:0] slot_q       [ NumTrk];
+  ckb_rline_t               piece_q        [ NumTrk];
+  logic       [RdSlotW-1:0] slot_q         [ NumTrk];
 
   // PER-KEY TAILS
-  logic       [   TrkW-1:0] tail_q       [NumKeys];
-  logic       [   TrkW-1:0] tail_d       [NumKeys];
+  logic       [   TrkW-1:0] tail_q         [NumKeys];
+  logic       [   TrkW-1:0] tail_d         [NumKeys];
 
   logic       [ NumTrk-1:0] complete;
   logic       [ NumTrk-1:0] waiting;
@@ -92,8 +93,10 @@ module ckb_rd_trk
   logic       [   TrkW-1:0] alloc_tail;
   logic       [   KeyW-1:0] tail_key;
   logic                     alloc_link;
-  logic       [   TrkW-1:0] dat_trk;
-  logic                     dat_in_range;
+  logic       [ NumTrk-1:0] dat_late_hit;
+  logic       [ NumTrk-1:0] dat_accept_hit;
+  logic       [        1:0] dat_beat;
+  logic       [        1:0] got_now        [ NumTrk];
   logic                     dat_late;
   logic                     dat_accept;
   logic                     dat_proto;
@@ -125,18 +128,23 @@ module ckb_rd_trk
   always_comb begin
     sel_any = '0;
     for (int unsigned p = 0; p < NumPorts; p++) begin
-      if (sel_i[p]) begin
-        sel_any[sel_trk_i[p]] = 1'b1;
-      end
+      sel_any = sel_any | sel_i[p];
     end
   end
 
   // DATA CHECK
-  assign dat_trk = TrkW'(dat_hdr_i.txn);
-  assign dat_in_range = (dat_hdr_i.txn < TxnW'(NumTrk));
-  assign dat_late = dat_in_range && late_q[dat_trk][dat_hdr_i.beat];
-  assign dat_accept = dat_valid_i && dat_in_range && !dat_late && busy_q[dat_trk] &&
-      !zero_q[dat_trk] && issued_q[dat_trk] && !got_q[dat_trk][dat_hdr_i.beat];
+  // Each tracker tests the beat against its own state, so no tracker index is decoded here.
+  assign dat_beat = dat_hdr_i.beat ? 2'b10 : 2'b01;
+
+  for (genvar t = 0; t < NumTrk; t++) begin : g_dat
+    assign dat_late_hit[t] = dat_valid_i && dat_trk_i[t] && ((late_q[t] & dat_beat) != '0);
+    assign dat_accept_hit[t] = dat_valid_i && dat_trk_i[t] && ((late_q[t] & dat_beat) == '0) &&
+        busy_q[t] && !zero_q[t] && issued_q[t] && ((got_q[t] & dat_beat) == '0);
+    assign got_now[t] = dat_accept_hit[t] ? (got_q[t] | dat_beat) : got_q[t];
+  end
+
+  assign dat_late = |dat_late_hit;
+  assign dat_accept = |dat_accept_hit;
   assign dat_proto = dat_valid_i && !dat_late && !dat_accept;
   assign dat_write_o = dat_accept;
 
@@ -147,7 +155,7 @@ module ckb_rd_trk
   assign alloc_tail = tail_q[alloc_key];
   assign tail_key = key_of(piece_q[alloc_tail]);
   assign alloc_link = busy_q[alloc_tail] && !sel_q[alloc_tail] && !has_next_q[alloc_tail] &&
-      (tail_key == alloc_key) && !sel_any[alloc_tail];
+      (tail_key == alloc_key);
 
   // NEXT STATE
   always_comb begin
@@ -160,7 +168,8 @@ module ckb_rd_trk
     head_d = head_q;
     sel_d = sel_q;
     has_next_d = has_next_q;
-    next_d = next_q;
+    has_prev_d = has_prev_q;
+    prev_d = prev_q;
     age_d = age_q;
     to_seen_d = to_seen_q;
     to_pend_d = to_pend_q;
@@ -172,26 +181,28 @@ module ckb_rd_trk
     end
 
     // data beat in
-    if (dat_valid_i && dat_late) begin
-      late_d[dat_trk][dat_hdr_i.beat] = 1'b0;
-    end
-    if (dat_accept) begin
-      got_d[dat_trk][dat_hdr_i.beat] = 1'b1;
-      if (dat_hdr_i.err || dat_perr_i) begin
-        slverr_d[dat_trk] = 1'b1;
+    for (int unsigned t = 0; t < NumTrk; t++) begin
+      if (dat_late_hit[t]) begin
+        late_d[t] = late_q[t] & ~dat_beat;
+      end
+      got_d[t] = got_now[t];
+      if (dat_accept_hit[t] && (dat_hdr_i.err || dat_perr_i)) begin
+        slverr_d[t] = 1'b1;
       end
     end
 
-    // selection pops the head of its list
-    for (int unsigned p = 0; p < NumPorts; p++) begin
-      if (sel_i[p]) begin
-        sel_d[sel_trk_i[p]]  = 1'b1;
-        head_d[sel_trk_i[p]] = 1'b0;
-        if (has_next_q[sel_trk_i[p]]) begin
-          head_d[next_q[sel_trk_i[p]]] = 1'b1;
-        end
+    // A piece becomes head once the piece ahead of it is picked. The registered pick covers a
+    // piece linked in the very cycle its predecessor was picked.
+    for (int unsigned t = 0; t < NumTrk; t++) begin
+      if (has_prev_q[t] && (sel_any[prev_q[t]] || sel_q[prev_q[t]])) begin
+        head_d[t] = 1'b1;
+        has_prev_d[t] = 1'b0;
       end
     end
+
+    // selection
+    sel_d  = sel_d | sel_any;
+    head_d = head_d & ~sel_any;
 
     // last beat issued
     for (int unsigned p = 0; p < NumPorts; p++) begin
@@ -214,29 +225,33 @@ module ckb_rd_trk
       age_d[alloc_trk_i] = '0;
       to_seen_d[alloc_trk_i] = 1'b0;
       head_d[alloc_trk_i] = !alloc_link;
+      has_prev_d[alloc_trk_i] = alloc_link;
+      prev_d[alloc_trk_i] = alloc_tail;
       if (alloc_link) begin
         has_next_d[alloc_tail] = 1'b1;
-        next_d[alloc_tail] = alloc_trk_i;
       end
       tail_d[alloc_key] = alloc_trk_i;
     end
 
-    // forced end and timeouts
+    // forced end
     for (int unsigned t = 0; t < NumTrk; t++) begin
-      if (busy_q[t] && !zero_q[t] && (got_d[t] != 2'b11)) begin
-        if (force_i) begin
-          zero_d[t]   = 1'b1;
-          slverr_d[t] = 1'b1;
-          late_d[t]   = issued_q[t] ? ~got_d[t] : 2'b00;
-        end else begin
-          if (tick_i && (age_q[t] != '1)) begin
-            age_d[t] = age_q[t] + 1'b1;
-          end
-          // A limit of zero turns the timeout off
-          if (!to_seen_q[t] && (timeout_limit_i != '0) && (age_q[t] >= timeout_limit_i)) begin
-            to_seen_d[t] = 1'b1;
-            to_pend_d[t] = 1'b1;
-          end
+      if (force_i && busy_q[t] && !zero_q[t] && (got_now[t] != 2'b11)) begin
+        zero_d[t]   = 1'b1;
+        slverr_d[t] = 1'b1;
+        late_d[t]   = issued_q[t] ? ~got_now[t] : 2'b00;
+      end
+    end
+
+    // Ages follow the registered beats, so a beat arriving now stops the age a cycle later.
+    for (int unsigned t = 0; t < NumTrk; t++) begin
+      if (waiting[t] && !force_i) begin
+        if (tick_i && (age_q[t] != '1)) begin
+          age_d[t] = age_q[t] + 1'b1;
+        end
+        // A limit of zero turns the timeout off
+        if (!to_seen_q[t] && (timeout_limit_i != '0) && (age_q[t] >= timeout_limit_i)) begin
+          to_seen_d[t] = 1'b1;
+          to_pend_d[t] = 1'b1;
         end
       end
     end
@@ -285,13 +300,14 @@ module ckb_rd_trk
       head_q <= '0;
       sel_q <= '0;
       has_next_q <= '0;
+      has_prev_q <= '0;
       to_seen_q <= '0;
       to_pend_q <= '0;
       fault_q <= '0;
       for (int unsigned t = 0; t < NumTrk; t++) begin
         got_q[t]  <= '0;
         late_q[t] <= '0;
-        next_q[t] <= '0;
+        prev_q[t] <= '0;
         age_q[t]  <= '0;
       end
       for (int unsigned k = 0; k < NumKeys; k++) begin
@@ -307,7 +323,8 @@ module ckb_rd_trk
       head_q <= head_d;
       sel_q <= sel_d;
       has_next_q <= has_next_d;
-      next_q <= next_d;
+      has_prev_q <= has_prev_d;
+      prev_q <= prev_d;
       age_q <= age_d;
       to_seen_q <= to_seen_d;
       to_pend_q <= to_pend_d;
@@ -328,17 +345,16 @@ module ckb_rd_trk
   `CKB_ASSERT(a_alloc_free, alloc_i |-> !busy_q[alloc_trk_i])
   `CKB_ASSERT(a_alloc_range, alloc_i |-> (alloc_trk_i < TrkW'(NumTrk)))
   `CKB_ASSERT(a_issue_busy, issued_i |-> busy_q[issued_trk_i] && !issued_q[issued_trk_i])
-  `CKB_COVER(
-      c_link_at_select,
-      alloc_i && busy_q[alloc_tail] && !sel_q[alloc_tail] && !has_next_q[alloc_tail] && (tail_key == alloc_key) && sel_any[alloc_tail])
+  `CKB_COVER(c_link_at_select, alloc_i && alloc_link && sel_any[alloc_tail])
   `CKB_COVER(c_late_drop, dat_valid_i && dat_late)
   `CKB_COVER(c_force_half, force_i && (got_q[0] == 2'b01) && busy_q[0] && !zero_q[0])
+  `CKB_ASSERT(a_dat_onehot, $onehot0(dat_trk_i))
   for (genvar t = 0; t < NumTrk; t++) begin : g_list_check
-    `CKB_ASSERT(a_next_waits, busy_q[t] && has_next_q[t] && !sel_q[t] |-> !head_q[next_q[t]])
-    `CKB_ASSERT(a_next_busy, busy_q[t] && has_next_q[t] |-> busy_q[next_q[t]])
+    `CKB_ASSERT(a_prev_busy, has_prev_q[t] |-> busy_q[t] && busy_q[prev_q[t]] && !head_q[t])
   end
   for (genvar p = 0; p < NumPorts; p++) begin : g_check
-    `CKB_ASSERT(a_sel_cand, sel_i[p] |-> cand_o[p][sel_trk_i[p]])
+    `CKB_ASSERT(a_sel_cand, (sel_i[p] & ~cand_o[p]) == '0)
+    `CKB_ASSERT(a_sel_onehot, $onehot0(sel_i[p]))
     `CKB_ASSERT(a_done_sel, done_i[p] |-> busy_q[done_trk_i[p]] && sel_q[done_trk_i[p]])
   end
 
