@@ -1,4 +1,4 @@
-// AW or AR ingress: pin slice, flow limits, parity check, window match and translation.
+// AW or AR ingress: pin register, flow limits, parity check, window match and translation.
 module ckb_fe_ax
   import ckb_pkg::*;
   import ckb_fe_pkg::*;
@@ -41,7 +41,7 @@ module ckb_fe_ax
     input  logic [BurstBeatW-1:0] retire_beats_i,
     input  logic [  LineCntW-1:0] retire_lines_i,
     output logic                  owed_zero_o,     // no beat or line owed
-    output logic                  mute_taken_o,    // a burst that is never answered left the slice
+    output logic                  mute_taken_o,    // a burst that is never answered was checked
 
     // CHECKED BURST
     output logic       out_valid_o,
@@ -76,46 +76,46 @@ module ckb_fe_ax
   typedef struct packed {
     logic mute;  // ID, LEN or shape byte bad
     logic attr_bad;  // address, cache or protection byte bad
-    pin_t pin;
+    logic miss;
+    logic [AddrW-1:0] xaddr;
+    logic [AddrBytes-1:0] xapar;
+    logic [BurstBeatW-1:0] beats;
+    logic [LineCntW-1:0] lines;
+    logic [CtlW-1:0] ctl;
   } slot_t;
 
   logic run_q;
-  logic [WBeatCntW-1:0] beats_q;
-  logic [LineCntW-1:0] lines_q;
-  logic room, take_pin;
-  logic [CtlW-1:0] pin_ctl;
-  xfer_t pin_xfer, checked;
-  pin_t pin_d, pin_q;
-  logic pin_valid_q;
-  slot_t checked_slot, head_slot;
-  logic [SliceCntW-1:0] slice_count;
-  logic slice_room, slice_push_ready;
-  logic  head_valid;
-  // Control parity is spent at the pin check
-  /* verilator lint_off UNUSEDSIGNAL */
-  xfer_t head;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic inj_hit, inj_fired_q;
-  logic accept;
+  logic [WBeatCntW-1:0] beats_q, owed;
+  logic [LineCntW-1:0] lines_q, waiting;
+  logic room, take_pin, counted;
 
-  logic [AxiIdW-1:0] head_id;
-  logic [AxiLenW-1:0] head_len;
-  logic [2:0] head_size, walked_size;
-  logic [1:0] head_burst;
-  ckb_burst_e walked_burst;
+  logic [CtlW-1:0] pin_ctl;
+  pin_t pin_d, pin_q;
+  logic  pin_valid_q;
+  xfer_t checked;
+  logic inj_hit, inj_fired_q;
+
   logic [AddrBytes-1:0] addr_bad;
   logic [AxiCtlBytes-1:0] ctl_bad;
-  logic mute, miss, shape_bad;
-  ckb_fault_t miss_fault_q, miss_fault_d, pin_fault_q, pin_fault_d;
-
   logic [NumWin-1:0] win_hit;
   logic [$clog2(NumWin)-1:0] win_sel;
   logic [WinBaseW-1:0] page, xpage;
   logic [AddrW-1:0] xaddr;
   logic [AddrBytes-1:0] xapar;
+  slot_t checked_slot, head_slot;
+  ckb_fault_t fault_q, fault_d;
 
+  logic [SliceCntW-1:0] slice_count;
+  logic slice_room, slice_push_ready;
+  logic head_valid, accept;
+  logic [AxiLenW-1:0] head_len;
+  logic [2:0] head_size;
+  logic [1:0] head_burst;
+  ckb_burst_e walked_burst;
+  logic shape_bad;
   logic out_valid_q;
   ckb_fe_ax_t out_q, out_d;
+
   logic retire;
   logic [BurstBeatW-1:0] retire_beats;
   logic [LineCntW-1:0] retire_lines;
@@ -131,10 +131,13 @@ module ckb_fe_ax
   end
 
   // FLOW LIMITS
-  // Only the length compare sees the pins. The owed count is at most 512, so 511 minus it is its
-  // inverted low bits.
-  assign room = !beats_q[WBeatCntW-1] && ({1'b0, len_i} <= ~beats_q[BurstBeatW-1:0]) &&
-      (!IsWrite || (lines_q < LineCntW'(WaitLinesMax)));
+  // The burst in the pin register joins the counts one cycle after its handshake, so the limits
+  // add it here. Only the length compare sees the pins.
+  assign owed = beats_q + (pin_valid_q ? WBeatCntW'(pin_q.beats) : '0);
+  assign waiting = lines_q + (pin_valid_q ? pin_q.lines : '0);
+  assign room = (owed <= WBeatCntW'(FlowBeatMax - 1)) &&
+      ({2'b0, len_i} <= (WBeatCntW'(FlowBeatMax - 1) - owed)) &&
+      (!IsWrite || (waiting < LineCntW'(WaitLinesMax)));
 
   // The pin register always moves on, so the slice behind it keeps a place for it
   assign slice_room = ({1'b0, slice_count} + (SliceCntW + 1)'(pin_valid_q)) <
@@ -147,19 +150,20 @@ module ckb_fe_ax
       beats_q <= '0;
       lines_q <= '0;
     end else begin
-      beats_q <= beats_q + (take_pin ? WBeatCntW'(pin_d.beats) : '0) -
+      beats_q <= beats_q + (counted ? WBeatCntW'(pin_q.beats) : '0) -
           WBeatCntW'(beat_done_i) - (retire ? WBeatCntW'(retire_beats) : '0);
       if (IsWrite) begin
-        lines_q <= lines_q + (take_pin ? pin_d.lines : '0) - LineCntW'(close_i) -
+        lines_q <= lines_q + (pin_valid_q ? pin_q.lines : '0) - LineCntW'(close_i) -
             (retire ? retire_lines : '0);
       end
     end
   end
 
-  assign owed_zero_o = (beats_q == '0) && (lines_q == '0);
+  assign owed_zero_o = (beats_q == '0) && (lines_q == '0) && !pin_valid_q;
 
-  // A read that is never answered owes no R beats, so its count is returned when it is decoded
+  // A read that is never answered owes no R beats, so it is not counted
   if (IsWrite) begin : g_retire_write
+    assign counted = pin_valid_q;
     assign retire = retire_i;
     assign retire_beats = retire_beats_i;
     assign retire_lines = retire_lines_i;
@@ -168,19 +172,21 @@ module ckb_fe_ax
   end else begin : g_retire_read
     logic unused_retire;
     assign unused_retire = retire_i ^ (^retire_beats_i) ^ (^retire_lines_i);
-    assign retire = accept && mute;
-    assign retire_beats = head_slot.pin.beats;
+    assign counted = pin_valid_q && !checked_slot.mute;
+    assign retire = 1'b0;
+    assign retire_beats = '0;
     assign retire_lines = '0;
   end
+
+  assign mute_taken_o = pin_valid_q && checked_slot.mute;
 
   // PIN REGISTER
   assign pin_ctl = axi_ctl_bytes(
       AxiIdW'(id_i), len_i, size_i, burst_i, lock_i, cache_i, qos_i, prot_i
   );
-  assign pin_xfer = '{ctl_par: ctl_par_i, addr_par: addr_par_i, ctl: pin_ctl, addr: addr_i};
 
   always_comb begin
-    pin_d.xfer  = pin_xfer;
+    pin_d.xfer  = '{ctl_par: ctl_par_i, addr_par: addr_par_i, ctl: pin_ctl, addr: addr_i};
     pin_d.beats = BurstBeatW'(len_i) + 1'b1;
     pin_d.lines = '0;
     if (IsWrite) begin
@@ -227,11 +233,66 @@ module ckb_fe_ax
     assign ctl_bad[b] = par_bad(checked.ctl[8*b+:8], checked.ctl_par[b]);
   end
 
+  // WINDOWS
+  for (genvar w = 0; w < NumWin; w++) begin : g_win
+    assign win_hit[w] = win_i[w].en && (((page ^ win_i[w].base) & win_i[w].mask) == '0);
+  end
+
+  assign page = checked.addr[AddrW-1:WinGranW];
+
+  always_comb begin
+    win_sel = '0;
+    for (int w = NumWin - 1; w >= 0; w--) begin
+      if (win_hit[w]) begin
+        win_sel = w[$clog2(NumWin)-1:0];
+      end
+    end
+  end
+
+  assign xpage = (win_hit == '0) ? page :
+      ((page & ~win_i[win_sel].mask) | (win_i[win_sel].target & win_i[win_sel].mask));
+  assign xaddr = {xpage, checked.addr[WinGranW-1:0]};
+
+  // Translation keeps the carried address parity and flips it by the changed bits
+  for (genvar b = 0; b < AddrBytes; b++) begin : g_apar
+    assign xapar[b] = checked.addr_par[b] ^ (^(checked.addr[8*b+:8] ^ xaddr[8*b+:8]));
+  end
+
   assign checked_slot = '{
           mute: ctl_bad[CtlParId] || ctl_bad[CtlParLen] || ctl_bad[CtlParShape],
           attr_bad: (|addr_bad) || ctl_bad[CtlParAttr] || ctl_bad[CtlParProt],
-          pin: '{beats: pin_q.beats, lines: pin_q.lines, xfer: checked}
+          miss: (win_hit == '0),
+          xaddr: xaddr,
+          xapar: xapar,
+          beats: pin_q.beats,
+          lines: pin_q.lines,
+          ctl: checked.ctl
       };
+
+  // FAULTS
+  // Reported as the burst leaves the pin register, so bursts queued ahead cannot delay them
+  always_comb begin
+    fault_d = '{valid: pin_valid_q, code: FC_NONE, index: 8'(PortIdx)};
+    if (checked_slot.mute) begin
+      fault_d.code = CtlCode;
+    end else if (checked_slot.attr_bad) begin
+      fault_d.code = AddrCode;
+    end else if (checked_slot.miss) begin
+      fault_d.code = FC_WIN_MISS;
+    end else begin
+      fault_d.valid = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_q <= '0;
+    end else begin
+      fault_q <= fault_d;
+    end
+  end
+
+  assign fault_o = fault_q;
 
   // SLICE
   ckb_fifo #(
@@ -251,49 +312,16 @@ module ckb_fe_ax
   );
 
   assign accept = head_valid && (!out_valid_q || out_ready_i);
-  assign mute_taken_o = accept && mute;
-
-  // HEAD FIELDS
-  assign head = head_slot.pin.xfer;
-  assign mute = head_slot.mute;
-  assign head_id = head.ctl[0+:AxiIdW];
-  assign head_len = head.ctl[8+:AxiLenW];
-  assign head_burst = head.ctl[16+:2];
-  assign head_size = head.ctl[18+:3];
-  assign walked_size = walk_size(head_size, 3'(BusLog2));
-  assign walked_burst = walk_burst(head_burst, head_len);
-
-  // WINDOWS
-  for (genvar w = 0; w < NumWin; w++) begin : g_win
-    assign win_hit[w] = win_i[w].en && (((page ^ win_i[w].base) & win_i[w].mask) == '0);
-  end
-
-  assign page = head.addr[AddrW-1:WinGranW];
-
-  always_comb begin
-    win_sel = '0;
-    for (int w = NumWin - 1; w >= 0; w--) begin
-      if (win_hit[w]) begin
-        win_sel = w[$clog2(NumWin)-1:0];
-      end
-    end
-  end
-
-  assign miss = (win_hit == '0);
-  assign xpage = miss ? page :
-      ((page & ~win_i[win_sel].mask) | (win_i[win_sel].target & win_i[win_sel].mask));
-  assign xaddr = {xpage, head.addr[WinGranW-1:0]};
-
-  // Translation keeps the carried address parity and flips it by the changed bits
-  for (genvar b = 0; b < AddrBytes; b++) begin : g_apar
-    assign xapar[b] = head.addr_par[b] ^ (^(head.addr[8*b+:8] ^ xaddr[8*b+:8]));
-  end
 
   // DECISION
+  assign head_len = head_slot.ctl[8+:AxiLenW];
+  assign head_burst = head_slot.ctl[16+:2];
+  assign head_size = head_slot.ctl[18+:3];
+  assign walked_burst = walk_burst(head_burst, head_len);
+
   assign shape_bad = (head_burst == 2'b11) || (head_size > 3'(BusLog2)) ||
-      ((head_burst == AXI_BURST_WRAP) &&
-       ((walked_burst != AXI_BURST_WRAP) ||
-        ((head.addr[PageOffW-1:0] & size_mask(
+      ((head_burst == AXI_BURST_WRAP) && ((walked_burst != AXI_BURST_WRAP) ||
+       ((head_slot.xaddr[PageOffW-1:0] & size_mask(
       head_size
   )) != '0)));
 
@@ -301,58 +329,22 @@ module ckb_fe_ax
     out_d = '{
         act: ACT_DO,
         resp: AXI_RESP_OKAY,
-        id: head_id,
-        addr: xaddr,
-        apar: xapar,
+        id: head_slot.ctl[0+:AxiIdW],
+        addr: head_slot.xaddr,
+        apar: head_slot.xapar,
         len: head_len,
-        size: walked_size,
+        size: walk_size(head_size, 3'(BusLog2)),
         burst: walked_burst,
-        count_beats: head_slot.pin.beats,
-        count_lines: head_slot.pin.lines
+        count_beats: head_slot.beats,
+        count_lines: head_slot.lines
     };
-    if (mute) begin
+    if (head_slot.mute) begin
       out_d.act = ACT_MUTE;
-    end else if (head_slot.attr_bad || miss || shape_bad || safe_i) begin
+    end else if (head_slot.attr_bad || head_slot.miss || shape_bad || safe_i) begin
       out_d.act  = ACT_SKIP;
-      out_d.resp = (miss && !safe_i) ? AXI_RESP_DECERR : AXI_RESP_SLVERR;
+      out_d.resp = (head_slot.miss && !safe_i) ? AXI_RESP_DECERR : AXI_RESP_SLVERR;
     end
   end
-
-  // FAULTS
-  // A parity fault is reported as the transfer leaves the pin register, and a window miss when
-  // the burst is decoded. A miss that meets a parity fault waits in its own register.
-  always_comb begin
-    pin_fault_d = '{valid: 1'b0, code: FC_NONE, index: 8'(PortIdx)};
-    if (pin_valid_q && checked_slot.mute) begin
-      pin_fault_d.valid = 1'b1;
-      pin_fault_d.code  = CtlCode;
-    end else if (pin_valid_q && checked_slot.attr_bad) begin
-      pin_fault_d.valid = 1'b1;
-      pin_fault_d.code  = AddrCode;
-    end
-  end
-
-  always_comb begin
-    miss_fault_d = miss_fault_q;
-    if (pin_fault_q.valid == 1'b0) begin
-      miss_fault_d.valid = 1'b0;
-    end
-    if (accept && miss && !mute && !head_slot.attr_bad) begin
-      miss_fault_d = '{valid: 1'b1, code: FC_WIN_MISS, index: 8'(PortIdx)};
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pin_fault_q  <= '0;
-      miss_fault_q <= '0;
-    end else begin
-      pin_fault_q  <= pin_fault_d;
-      miss_fault_q <= miss_fault_d;
-    end
-  end
-
-  assign fault_o = pin_fault_q.valid ? pin_fault_q : miss_fault_q;
 
   // CHECKED BURST REGISTER
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -176,14 +176,14 @@ module fe_bench
   int ar_accepts = 0;
   logic aw_cur_answered, ar_cur_answered;
   logic aw_cur_bad, ar_cur_bad, w_cur_bad;
-  longint par_due[3][$];  // handshake cycles of AW, W and AR transfers with a parity fault
+  longint par_due[3][$];  // handshake cycles of AW, W and AR transfers with a fault
   int late_limit = 8;
 
-  // Every ingress parity fault must reach its fault output within a few cycles of the handshake
+  // Every ingress fault must reach its fault output within a few cycles of the handshake
   always @(posedge clk) begin
     if (rst_n) begin
       for (int k = 0; k < 3; k++) begin
-        if (fault[k].valid && fault[k].code != FC_WIN_MISS) begin
+        if (fault[k].valid) begin
           if (par_due[k].size() == 0) begin
             $error("ingress fault %0d with no faulty transfer", k);
             errors++;
@@ -561,7 +561,7 @@ module fe_bench
         b = aw_q.pop_front();
         awvalid = 1;
         aw_cur_answered = !(b.flip[5] || b.flip[6] || b.flip[7] || b.pin_len_xor != 0);
-        aw_cur_bad = (b.flip != 0) || (b.pin_len_xor != 0);
+        aw_cur_bad = (b.flip != 0) || (b.pin_len_xor != 0) || (win_match(b.addr) < 0);
         awid = b.id;
         awaddr = b.addr ^ b.pin_xor;
         awlen = b.len ^ b.pin_len_xor;
@@ -623,7 +623,7 @@ module fe_bench
         b = ar_q.pop_front();
         arvalid = 1;
         ar_cur_answered = !(b.flip[5] || b.flip[6] || b.flip[7] || b.pin_len_xor != 0);
-        ar_cur_bad = (b.flip != 0) || (b.pin_len_xor != 0);
+        ar_cur_bad = (b.flip != 0) || (b.pin_len_xor != 0) || (win_match(b.addr) < 0);
         arid = b.id;
         araddr = b.addr ^ b.pin_xor;
         arlen = b.len ^ b.pin_len_xor;
@@ -1149,6 +1149,21 @@ module fe_bench
     both(b, 0);
     wait_idle();
     check_faults("windows");
+
+    // A miss behind bursts that wait for W data is still reported at once
+    hold_w = 1;
+    for (int i = 0; i < 3; i++) begin
+      write_burst(mk(i, 40'h00_0010_1000 + 40'(i * 4096), 8 * Parts - 1, BusLog2, 1), 0, 0, -1);
+    end
+    write_burst(mk(3, 40'h00_0031_0000, Parts - 1, BusLog2, 1), 0, 0, -1);
+    repeat (60) @(posedge clk);
+    if (par_due[0].size() != 0) begin
+      $error("window miss not reported while bursts ahead wait for W data");
+      errors++;
+    end
+    hold_w = 0;
+    wait_idle();
+    check_faults("windows behind waiting bursts");
     win[0] = '{en: 1, size_log2: 40, base: 0, target: 0};
     for (int w = 1; w < 4; w++) win[w] = '{en: 0, size_log2: 12, base: 0, target: 0};
     @(negedge clk);
