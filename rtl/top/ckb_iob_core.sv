@@ -548,6 +548,11 @@ module ckb_iob_core
   );
 
   // REGISTERS
+  // A flush that reached its limit stays forced until reset, as a lost message does
+  logic forced_end_seen;
+
+  assign forced_end_seen = forced_end || flush_force;
+
   ckb_regs #(
       .NumPorts(NumPorts)
   ) u_regs (
@@ -575,7 +580,7 @@ module ckb_iob_core
       .state_i         (state),
       .apply_status_i  (apply_status),
       .link_up_i       (link_up),
-      .forced_end_i    (forced_end),
+      .forced_end_i    (forced_end_seen),
       .dom_failed_i    (dom_failed),
       .fault_clr_o     (fault_clr),
       .fault_promote_o (fault_promote),
