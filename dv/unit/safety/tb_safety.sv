@@ -8,7 +8,10 @@ module tb_safety;
   localparam int unsigned NumInj = 8;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+
+  // Reset is asserted with an edge at the start, so a random start state is cleared at once.
+  initial #0.2 rst_n = 1'b0;
   always #1 clk = ~clk;
 
   ckb_fault_t     [       NumSrc-1:0] fault_in;
