@@ -67,6 +67,8 @@ class FabricLink:
         self.rng = random.Random(seed)
         self.ack_linger = ack_linger  # cycles the acknowledge stays high after the bridge drops its request
         self.linger_until = -1
+        self.hold = 0
+        self.down_until = 0
         self.dati_shuffle = dati_shuffle
         self.strict_four_phase = strict_four_phase
 
@@ -113,8 +115,10 @@ class FabricLink:
         self.owed[pool] += count
         self.overflow[pool] += count
 
-    def link_reset(self):
+    def link_reset(self, hold=0):
+        """Drop the acknowledge at the next cycle and keep it low for at least hold cycles."""
         self.reset_request = True
+        self.hold = hold
 
     # BRIDGE TO FABRIC
     def receive(self, now, pins):
@@ -145,6 +149,7 @@ class FabricLink:
             if self.reset_request:
                 self.need_req_low = self.strict_four_phase
                 self.reset_request = False
+                self.down_until = now + self.hold
             return
 
         for channel in ("snp", "rsp", "dati"):
@@ -277,7 +282,8 @@ class FabricLink:
         drive = {"link_ack": int(self.up or now < self.linger_until), "req_crd": 0, "dato_crd": 0,
                  "srsp_crd": 0, "snp": None, "rsp": None, "dati": None}
         if not self.up:
-            ready = not self.need_req_low and now - max(self.down_since, self.linger_until) >= MIN_DOWN
+            ready = (not self.need_req_low and now >= self.down_until
+                     and now - max(self.down_since, self.linger_until) >= MIN_DOWN)
             if ready and not req_low:
                 self._bring_up(now)
                 drive["link_ack"] = 1
@@ -459,8 +465,8 @@ class FabricAgent:
             and all(cpu.idle() and self.home.idle(cpu.agent) for cpu in self.cpus),
             timeout_cycles, "fabric idle")
 
-    def link_reset(self):
-        self.link.link_reset()
+    def link_reset(self, hold=0):
+        self.link.link_reset(hold)
 
     def inject_flip(self, channel, bit, match=None, beat=None):
         return self.link.inject_flip(channel, bit, match, beat)

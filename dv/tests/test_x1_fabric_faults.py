@@ -507,3 +507,75 @@ async def flush_with_writes_in_flight_and_snoops(dut):
     again = env.write(awid=2, addr=shared[0], length=2)
     await again.wait()
     await env.finish()
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def link_down_long_flush(dut):
+    """Lines owned behind a held head, then the link stays down for 10,000 cycles."""
+    env = X1Env(dut, seed=94, backpressure=0, gaps=0)
+    await env.start()
+    head = 0x5C_0000
+    env.home.delay_next(OP_GRANT, head, 5000)
+    handles = [env.write(awid=4, addr=head, length=2)]
+    handles += [env.write(awid=4, addr=0x5C_1000 + 0x40 * number, length=2) for number in range(20)]
+    for handle in handles:
+        handle.expect.resp = {bm.SLVERR}
+        handle.expect.lines = []
+    await env.fabric.wait_for(lambda: len(env.home.owned_lines(0)) >= 21, 3000, "20 lines owned behind the head")
+    await ClockCycles(dut.clk, 40)
+
+    drop = env.fabric.now()
+    env.fabric.link_reset(hold=10000)
+    env.expect_fault(24, drop)
+    env.allowed_faults.update({19, 20, 21, 23})
+    env.fatal_expected = True
+    env.checkers.strict_seq = False
+    await env.wait_state(bm.STATE_SAFE, timeout_cycles=4000)
+    env.log.info("STATE read back %d cycles after the acknowledge fell", env.fabric.now() - drop)
+    for handle in handles:
+        await handle.wait()
+    answered = max(handle.b_cycle for handle in handles) - drop
+    env.log.info("last B %d cycles after the acknowledge fell, link up %s", answered, env.fabric.link.up)
+    if answered > 4000:
+        env.error(f"the open bursts were answered {answered} cycles after the link was lost, "
+                  f"after the link came back")
+
+    await env.fabric.link_up(timeout_cycles=12000)
+    await ClockCycles(dut.clk, 100)
+    if env.home.owned_lines(0):
+        env.error(f"bridge owns {len(env.home.owned_lines(0))} lines after the link returned")
+    if env.home.stale:
+        env.error(f"{env.home.stale} stale release-class messages at the home")
+    await env.finish(check_status=False)
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def forced_end_cycles_the_link(dut):
+    """A dropped grant leaves the home recording the bridge as owner until the link is cycled."""
+    env = X1Env(dut, seed=95, backpressure=0, gaps=0)
+    await env.start()
+    cpu = env.add_cpu(5)
+    line = 0x5B_0000
+    flip = env.fabric.inject_flip("rsp", 8, match=lambda msg: msg.op == OP_GRANT and msg.line == line)
+    handle = env.write(awid=2, addr=line, length=2)
+    handle.expect.resp = {bm.SLVERR}
+    handle.expect.lines = []
+    await env.fabric.wait_for(lambda: flip["done"] is not None, 3000, "the flipped grant")
+    if env.home.owner(line) != 0:
+        env.error("the home does not record the bridge as owner of the line whose grant was dropped")
+    env.expect_fault(10, flip["done"])
+    env.allowed_faults.update({19, 20, 21, 23})
+    env.fatal_expected = True
+    env.checkers.strict_seq = False
+    downs = env.fabric.link.counts["link_down"]
+    await env.wait_state(bm.STATE_SAFE, timeout_cycles=6000)
+    await handle.wait()
+
+    read = cpu.read(line)
+    await env.fabric.wait_for(lambda: env.fabric.link.counts["link_down"] > downs, 6000,
+                              "the bridge dropping its link request")
+    await env.fabric.link_up(timeout_cycles=2000)
+    await env.fabric.wait_for(lambda: read.done, 3000, "the CPU read of the line")
+    if env.home.owned_lines(0):
+        env.error("bridge still owns lines at the home after the link restart")
+    await env.finish(check_status=False)
