@@ -1,4 +1,4 @@
-array set opt {threads 1 dont_use {} lefs {} macro_libs {} reset {}}
+array set opt {threads 1 dont_use {} lefs {} macro_libs {} reset {} aim 1 effort medium}
 array set opt $argv
 foreach key {top files sdc out libs} {
   if {![info exists opt($key)]} {
@@ -51,7 +51,9 @@ if {$opt(reset) ne ""} {
 set_design_rules -same_polarity -no_loops
 read_sdc $opt(sdc)
 
-synthesize
+# Synthesis builds for a share of the period and reports against the whole of it
+set_layout_estimate -figures [list aim $opt(aim)]
+synthesize -effort $opt(effort)
 
 # REPORTS
 set dir $opt(out)
