@@ -310,3 +310,36 @@ async def retry_bound_under_repeated_steals(dut):
         env.error(f"write-lines reached the home as {[hex(line) for line in order]}, A then B expected")
     env.check_memory()
     await env.finish()
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def read_once_sees_a_dirty_cpu_line(dut):
+    """A DMA read of lines a CPU holds dirty returns the CPU's bytes, fetched by the home's snoop."""
+    env = X1Env(dut, seed=96, backpressure=0.2, gaps=0.1)
+    await env.start()
+    cpu = env.add_cpu(3)
+    lines = [0x5A_0000 + 0x40 * number for number in range(6)]
+    written = {}
+    for line in lines:
+        data = env.random_bytes(16)
+        cpu.write(line + 8, data)
+        written[line] = data
+    await env.fabric.wait_for(cpu.idle, 3000, "CPU stores")
+    expected = {}
+    for line in lines:
+        image = bytearray(env.home.read_line(line))
+        image[8:24] = written[line]
+        expected[line] = bytes(image)
+
+    reads = [env.read(arid=number, addr=line, length=2, check_data=False) for number, line in enumerate(lines)]
+    for read in reads:
+        await read.wait()
+    for line, read in zip(lines, reads):
+        seen = b"".join(value.to_bytes(32, "little") for value in read.rdata)
+        if read.rresp != [bm.OKAY, bm.OKAY]:
+            env.error(f"read of {line:#x} answered {read.rresp}")
+        elif seen != expected[line]:
+            env.error(f"read of {line:#x} does not return the bytes the CPU held dirty")
+        if line in cpu.cache:
+            env.error(f"CPU still caches {line:#x} after the read-once snooped it")
+    await env.finish()
