@@ -25,6 +25,7 @@ rtl/wr/ckb_wr_trk.sv
 rtl/rd/ckb_rd.sv
 rtl/rd/ckb_rd_gen.sv
 rtl/rd/ckb_rd_out.sv
+rtl/rd/ckb_rd_pick.sv
 rtl/rd/ckb_rd_trk.sv
 rtl/fab/ckb_fab.sv
 rtl/fab/ckb_fab_crd.sv

@@ -46,9 +46,9 @@ module ckb_rd_gen
   logic [   TrkW-1:0] stage_trk;
   logic               stage_pop;
 
-  ckb_rr_arb #(
+  ckb_rd_pick #(
       .N(NumTrk)
-  ) u_arb (
+  ) u_pick (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_i      (cand_i),

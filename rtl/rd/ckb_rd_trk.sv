@@ -71,7 +71,6 @@ module ckb_rd_trk
   logic [NumTrk-1:0] slverr_q, slverr_d;
   logic [NumTrk-1:0] head_q, head_d;
   logic [NumTrk-1:0] sel_q, sel_d;
-  logic [NumTrk-1:0] has_next_q, has_next_d;
   logic [NumTrk-1:0] has_prev_q, has_prev_d;  // head passes on when the previous piece is picked
   logic [TrkW-1:0] prev_q[NumTrk];
   logic [TrkW-1:0] prev_d[NumTrk];
@@ -89,6 +88,7 @@ module ckb_rd_trk
   logic       [ NumTrk-1:0] complete;
   logic       [ NumTrk-1:0] waiting;
   logic       [ NumTrk-1:0] sel_any;
+  logic       [ NumTrk-1:0] pass;
   logic       [   KeyW-1:0] alloc_key;
   logic       [   TrkW-1:0] alloc_tail;
   logic       [   KeyW-1:0] tail_key;
@@ -118,9 +118,15 @@ module ckb_rd_trk
   assign waiting_o = |waiting;
 
   // RETURN CANDIDATES
+  // A piece whose predecessor was picked in the last cycle is offered at once, while its head bit
+  // follows a cycle later. The pick itself then only sets bits and never walks a list.
+  for (genvar t = 0; t < NumTrk; t++) begin : g_pass
+    assign pass[t] = has_prev_q[t] && sel_q[prev_q[t]];
+  end
+
   for (genvar p = 0; p < NumPorts; p++) begin : g_cand
     for (genvar t = 0; t < NumTrk; t++) begin : g_trk
-      assign cand_o[p][t] = busy_q[t] && head_q[t] && !sel_q[t] && complete[t] &&
+      assign cand_o[p][t] = busy_q[t] && (head_q[t] || pass[t]) && !sel_q[t] && complete[t] &&
           ((NumPorts == 1) || (piece_q[t].port == PortW'(p)));
     end
   end
@@ -150,12 +156,12 @@ module ckb_rd_trk
 
   // LIST LINK
   // The tail entry of a key may be stale. It still takes a successor only while it is busy with the
-  // same key, has none yet and is not selected, so no per-key state changes on selection.
+  // same key and not selected, so no per-key state changes on selection. A tracker that already has
+  // a successor is no longer the tail of its key, so that needs no test.
   assign alloc_key = key_of(alloc_piece_i);
   assign alloc_tail = tail_q[alloc_key];
   assign tail_key = key_of(piece_q[alloc_tail]);
-  assign alloc_link = busy_q[alloc_tail] && !sel_q[alloc_tail] && !has_next_q[alloc_tail] &&
-      (tail_key == alloc_key);
+  assign alloc_link = busy_q[alloc_tail] && !sel_q[alloc_tail] && (tail_key == alloc_key);
 
   // NEXT STATE
   always_comb begin
@@ -167,7 +173,6 @@ module ckb_rd_trk
     slverr_d = slverr_q;
     head_d = head_q;
     sel_d = sel_q;
-    has_next_d = has_next_q;
     has_prev_d = has_prev_q;
     prev_d = prev_q;
     age_d = age_q;
@@ -191,10 +196,9 @@ module ckb_rd_trk
       end
     end
 
-    // A piece becomes head once the piece ahead of it is picked. The registered pick covers a
-    // piece linked in the very cycle its predecessor was picked.
+    // head passes to the next piece of the key
     for (int unsigned t = 0; t < NumTrk; t++) begin
-      if (has_prev_q[t] && (sel_any[prev_q[t]] || sel_q[prev_q[t]])) begin
+      if (pass[t]) begin
         head_d[t] = 1'b1;
         has_prev_d[t] = 1'b0;
       end
@@ -208,8 +212,7 @@ module ckb_rd_trk
     for (int unsigned p = 0; p < NumPorts; p++) begin
       if (done_i[p]) begin
         busy_d[done_trk_i[p]] = 1'b0;
-        sel_d[done_trk_i[p]] = 1'b0;
-        has_next_d[done_trk_i[p]] = 1'b0;
+        sel_d[done_trk_i[p]]  = 1'b0;
       end
     end
 
@@ -221,15 +224,11 @@ module ckb_rd_trk
       zero_d[alloc_trk_i] = alloc_piece_i.err || force_i;
       slverr_d[alloc_trk_i] = !alloc_piece_i.err && force_i;
       sel_d[alloc_trk_i] = 1'b0;
-      has_next_d[alloc_trk_i] = 1'b0;
       age_d[alloc_trk_i] = '0;
       to_seen_d[alloc_trk_i] = 1'b0;
       head_d[alloc_trk_i] = !alloc_link;
       has_prev_d[alloc_trk_i] = alloc_link;
       prev_d[alloc_trk_i] = alloc_tail;
-      if (alloc_link) begin
-        has_next_d[alloc_tail] = 1'b1;
-      end
       tail_d[alloc_key] = alloc_trk_i;
     end
 
@@ -299,7 +298,6 @@ module ckb_rd_trk
       slverr_q <= '0;
       head_q <= '0;
       sel_q <= '0;
-      has_next_q <= '0;
       has_prev_q <= '0;
       to_seen_q <= '0;
       to_pend_q <= '0;
@@ -322,7 +320,6 @@ module ckb_rd_trk
       slverr_q <= slverr_d;
       head_q <= head_d;
       sel_q <= sel_d;
-      has_next_q <= has_next_d;
       has_prev_q <= has_prev_d;
       prev_q <= prev_d;
       age_q <= age_d;
@@ -351,6 +348,7 @@ module ckb_rd_trk
   `CKB_ASSERT(a_dat_onehot, $onehot0(dat_trk_i))
   for (genvar t = 0; t < NumTrk; t++) begin : g_list_check
     `CKB_ASSERT(a_prev_busy, has_prev_q[t] |-> busy_q[t] && busy_q[prev_q[t]] && !head_q[t])
+    `CKB_ASSERT(a_one_successor, alloc_i && alloc_link && has_prev_q[t] |-> prev_q[t] != alloc_tail)
   end
   for (genvar p = 0; p < NumPorts; p++) begin : g_check
     `CKB_ASSERT(a_sel_cand, (sel_i[p] & ~cand_o[p]) == '0)

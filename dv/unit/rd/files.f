@@ -8,6 +8,7 @@ rtl/common/macro/fakeregfile_128x64.sv
 rtl/rd/ckb_rd_trk.sv
 rtl/rd/ckb_rd_gen.sv
 rtl/rd/ckb_rd_out.sv
+rtl/rd/ckb_rd_pick.sv
 rtl/rd/ckb_rd.sv
 dv/unit/rd/tb_rd_env.sv
 dv/unit/rd/tb_rd.sv
