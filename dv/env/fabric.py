@@ -81,6 +81,7 @@ class FabricLink:
         self.held = dict.fromkeys(POOLS, 0)  # credits the bridge holds
         self.owed = dict.fromkeys(POOLS, 0)  # credits due to the bridge, not yet pulsed
         self.overflow = dict.fromkeys(POOLS, 0)  # pulses allowed past 64, for protocol fault tests
+        self.withhold = set()  # pools whose credit returns are held back until removed
         self.avail = {"snp": 0, "rsp": 0, "dati": 0}  # credits the bridge granted us
         self.dati_beats = deque()
 
@@ -292,6 +293,8 @@ class FabricLink:
         # Credit returns, one pulse per pool and cycle
         for pool in POOLS:
             self.owed[pool] += self.home.credits_due(self.agent, pool, now)
+            if pool in self.withhold:
+                continue
             if self.owed[pool] and self.home.rng.random() >= self.home.crd_stall:
                 if self.held[pool] >= CRD_MAX and not self.overflow[pool]:
                     continue

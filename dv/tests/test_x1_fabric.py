@@ -1,6 +1,7 @@
 import random
 
 import cocotb
+from cocotb.triggers import ClockCycles
 
 from dv.env.env import X1Env
 from dv.env.fabric import FlitLog
@@ -342,4 +343,43 @@ async def read_once_sees_a_dirty_cpu_line(dut):
             env.error(f"read of {line:#x} does not return the bytes the CPU held dirty")
         if line in cpu.cache:
             env.error(f"CPU still caches {line:#x} after the read-once snooped it")
+    await env.finish()
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def snoops_answered_while_requests_starve(dut):
+    """With every release-class credit spent, snoop-responses still leave within the limit."""
+    env = X1Env(dut, seed=97, backpressure=0, gaps=0)
+    await env.start()
+    flits = FlitLog(env.fabric)
+    link = env.fabric.link
+    cpus = [env.add_cpu(agent) for agent in range(1, 9)]
+    await env.fabric.wait_for(lambda: link.held["rel"] == env.home.grants["rel"], 500, "the first credits")
+    link.withhold.add("rel")
+    lines = [0x59_0000 + 0x40 * number for number in range(48)]
+    for number, line in enumerate(lines):
+        env.write(awid=number % 8, addr=line, length=2)
+    await env.fabric.wait_for(lambda: link.held["rel"] == 0, 3000, "the bridge spending every release credit")
+    await ClockCycles(dut.clk, 150)
+    owned = env.home.owned_lines(0)[:8]
+    if len(owned) < 8:
+        env.error(f"only {len(owned)} lines owned while release credits are withheld")
+    start = len(flits.flits)
+    for cpu, line in zip(cpus, owned):
+        cpu.write(line + 48, bytes([cpu.agent]) * 4)
+    await env.fabric.wait_for(lambda: len([f for f in flits.flits[start:] if f[1] == "srsp"]) >= len(owned),
+                              500, "snoop-responses while the release class is starved")
+    recent = flits.flits[start:]
+    snoops = [(cycle, what) for cycle, channel, what in recent if channel == "snp"]
+    answers = {what.txn: cycle for cycle, channel, what in recent if channel == "srsp"}
+    for cycle, snoop in snoops:
+        delay = answers.get(snoop.txn, cycle + 999) - cycle
+        if delay > SNOOP_LIMIT and flits.srsp_credit[(snoop.txn, cycle)]:
+            env.error(f"snoop for {snoop.addr:#x} answered after {delay} cycles with no release credit")
+    if link.held["rel"]:
+        env.error("the test did not starve the release class")
+    link.withhold.clear()
+    await env.wait_all(timeout_cycles=6000)
+    await env.fabric.wait_for(lambda: all(cpu.idle() for cpu in cpus), 5000, "CPU writes")
+    env.check_memory()
     await env.finish()
