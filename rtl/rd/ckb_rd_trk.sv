@@ -4,7 +4,6 @@ module ckb_rd_trk
 #(
     parameter int unsigned NumPorts = 1,
     parameter int unsigned NumTrk = NumRdTrk,
-    localparam int unsigned NumKeys = 64,
     localparam int unsigned KeyW = 6,
     localparam int unsigned AgeW = 8
 ) (
@@ -78,30 +77,29 @@ module ckb_rd_trk
   logic [AgeW-1:0] age_d [NumTrk];
   logic [NumTrk-1:0] to_seen_q, to_seen_d;
   logic [NumTrk-1:0] to_pend_q, to_pend_d;
-  ckb_rline_t               piece_q        [ NumTrk];
-  logic       [RdSlotW-1:0] slot_q         [ NumTrk];
+  ckb_rline_t               piece_q[NumTrk];
+  logic       [RdSlotW-1:0] slot_q [NumTrk];
 
-  // PER-KEY TAILS
-  logic       [   TrkW-1:0] tail_q         [NumKeys];
-  logic       [   TrkW-1:0] tail_d         [NumKeys];
+  logic [NumTrk-1:0] is_tail_q, is_tail_d;  // newest piece of its key
 
-  logic       [ NumTrk-1:0] complete;
-  logic       [ NumTrk-1:0] waiting;
-  logic       [ NumTrk-1:0] sel_any;
-  logic       [ NumTrk-1:0] pass;
-  logic       [   KeyW-1:0] alloc_key;
-  logic       [   TrkW-1:0] alloc_tail;
-  logic       [   KeyW-1:0] tail_key;
-  logic                     alloc_link;
-  logic       [ NumTrk-1:0] dat_late_hit;
-  logic       [ NumTrk-1:0] dat_accept_hit;
-  logic       [        1:0] dat_beat;
-  logic       [        1:0] got_now        [ NumTrk];
-  logic                     dat_late;
-  logic                     dat_accept;
-  logic                     dat_proto;
-  logic                     to_any;
-  logic       [   TrkW-1:0] to_trk;
+  logic [NumTrk-1:0] complete;
+  logic [NumTrk-1:0] waiting;
+  logic [NumTrk-1:0] sel_any;
+  logic [NumTrk-1:0] pass;
+  logic [  KeyW-1:0] alloc_key;
+  logic [  TrkW-1:0] alloc_tail;
+  logic [NumTrk-1:0] key_match;
+  logic [NumTrk-1:0] linkable;
+  logic              alloc_link;
+  logic [NumTrk-1:0] dat_late_hit;
+  logic [NumTrk-1:0] dat_accept_hit;
+  logic [       1:0] dat_beat;
+  logic [       1:0] got_now        [NumTrk];
+  logic              dat_late;
+  logic              dat_accept;
+  logic              dat_proto;
+  logic              to_any;
+  logic [  TrkW-1:0] to_trk;
   ckb_fault_t fault_q, fault_d;
 
   for (genvar t = 0; t < NumTrk; t++) begin : g_status
@@ -155,13 +153,24 @@ module ckb_rd_trk
   assign dat_write_o = dat_accept;
 
   // LIST LINK
-  // The tail entry of a key may be stale. It still takes a successor only while it is busy with the
-  // same key and not selected, so no per-key state changes on selection. A tracker that already has
-  // a successor is no longer the tail of its key, so that needs no test.
+  // Every tracker compares its key with the new piece, so the link needs no table lookup. The
+  // newest piece of a key takes a successor only while it is not picked, so nothing changes on
+  // a pick. A tail bit left on a free tracker is harmless because busy is tested too.
   assign alloc_key = key_of(alloc_piece_i);
-  assign alloc_tail = tail_q[alloc_key];
-  assign tail_key = key_of(piece_q[alloc_tail]);
-  assign alloc_link = busy_q[alloc_tail] && !sel_q[alloc_tail] && (tail_key == alloc_key);
+
+  for (genvar t = 0; t < NumTrk; t++) begin : g_link
+    assign key_match[t] = busy_q[t] && (key_of(piece_q[t]) == alloc_key);
+    assign linkable[t]  = key_match[t] && is_tail_q[t] && !sel_q[t];
+  end
+
+  assign alloc_link = (linkable != '0);
+
+  always_comb begin
+    alloc_tail = '0;
+    for (int unsigned t = 0; t < NumTrk; t++) begin
+      alloc_tail = alloc_tail | (linkable[t] ? TrkW'(t) : '0);
+    end
+  end
 
   // NEXT STATE
   always_comb begin
@@ -178,7 +187,7 @@ module ckb_rd_trk
     age_d = age_q;
     to_seen_d = to_seen_q;
     to_pend_d = to_pend_q;
-    tail_d = tail_q;
+    is_tail_d = is_tail_q;
 
     // read-once sent
     if (issued_i) begin
@@ -229,7 +238,8 @@ module ckb_rd_trk
       head_d[alloc_trk_i] = !alloc_link;
       has_prev_d[alloc_trk_i] = alloc_link;
       prev_d[alloc_trk_i] = alloc_tail;
-      tail_d[alloc_key] = alloc_trk_i;
+      is_tail_d = is_tail_d & ~key_match;
+      is_tail_d[alloc_trk_i] = 1'b1;
     end
 
     // forced end
@@ -299,6 +309,7 @@ module ckb_rd_trk
       head_q <= '0;
       sel_q <= '0;
       has_prev_q <= '0;
+      is_tail_q <= '0;
       to_seen_q <= '0;
       to_pend_q <= '0;
       fault_q <= '0;
@@ -307,9 +318,6 @@ module ckb_rd_trk
         late_q[t] <= '0;
         prev_q[t] <= '0;
         age_q[t]  <= '0;
-      end
-      for (int unsigned k = 0; k < NumKeys; k++) begin
-        tail_q[k] <= '0;
       end
     end else begin
       busy_q <= busy_d;
@@ -325,7 +333,7 @@ module ckb_rd_trk
       age_q <= age_d;
       to_seen_q <= to_seen_d;
       to_pend_q <= to_pend_d;
-      tail_q <= tail_d;
+      is_tail_q <= is_tail_d;
       fault_q <= fault_d;
     end
   end
@@ -343,6 +351,7 @@ module ckb_rd_trk
   `CKB_ASSERT(a_alloc_range, alloc_i |-> (alloc_trk_i < TrkW'(NumTrk)))
   `CKB_ASSERT(a_issue_busy, issued_i |-> busy_q[issued_trk_i] && !issued_q[issued_trk_i])
   `CKB_COVER(c_link_at_select, alloc_i && alloc_link && sel_any[alloc_tail])
+  `CKB_ASSERT(a_one_tail, alloc_i |-> $onehot0(linkable))
   `CKB_COVER(c_late_drop, dat_valid_i && dat_late)
   `CKB_COVER(c_force_half, force_i && (got_q[0] == 2'b01) && busy_q[0] && !zero_q[0])
   `CKB_ASSERT(a_dat_onehot, $onehot0(dat_trk_i))
