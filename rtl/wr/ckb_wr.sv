@@ -70,18 +70,22 @@ module ckb_wr
   localparam int unsigned RowAddrW = TrkIdxW + 1;
 
   // LINK LOSS
-  logic link_up_q;
+  // Taken through two flops, so the loss reaches every tracker from a register. Responses of the
+  // first cycle without the link are dropped at the input.
+  logic link_up_q, link_up_q2;
   logic link_lost;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      link_up_q <= 1'b0;
+      link_up_q  <= 1'b0;
+      link_up_q2 <= 1'b0;
     end else begin
-      link_up_q <= link_up_i;
+      link_up_q  <= link_up_i;
+      link_up_q2 <= link_up_q;
     end
   end
 
-  assign link_lost = link_up_q && !link_up_i;
+  assign link_lost = link_up_q2 && !link_up_q;
 
   // CONTROL INPUTS
   // Registered here, so their fan-out to every tracker starts at a flop.
@@ -112,7 +116,7 @@ module ckb_wr
       rsp_valid_q <= 1'b0;
       rsp_flit_q  <= '0;
     end else begin
-      rsp_valid_q <= rsp_valid_i && !link_lost;
+      rsp_valid_q <= rsp_valid_i && link_up_i;
       if (rsp_valid_i) begin
         rsp_flit_q <= rsp_flit_i;
       end
@@ -386,7 +390,7 @@ module ckb_wr
       .par_fault_idx_o(par_fault_idx),
       .wack_valid_i   (wack_taken),
       .wack_clear_i   (wack_clear),
-      .link_up_i      (link_up_i),
+      .link_up_i      (link_up_q),
       .link_lost_i    (link_lost),
       .quiet_o        (commit_quiet)
   );

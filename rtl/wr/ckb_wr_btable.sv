@@ -92,7 +92,7 @@ module ckb_wr_btable
 
   assign evt_first = evt_i.valid && evt_i.first;
   assign evt_key = (NumPorts > 1) ? {evt_i.port, evt_i.id[3:0]} : DomW'(evt_i.id);
-  assign evt_tail_live = key_tail_valid_q[evt_key] && !tail_passing[evt_key];
+  assign evt_tail_live = key_tail_valid_q[evt_key];
 
   // PER SLOT
   for (genvar s = 0; s < NumSlots; s++) begin : g_slot
@@ -219,18 +219,34 @@ module ckb_wr_btable
 
   // CHAIN PER ID
   // The token passes when a B is loaded into its port's output register, so the next B of the
-  // same ID can follow in the cycle after the handshake.
-  always_comb begin
-    passing = '0;
+  // same ID can follow in the cycle after the handshake. A burst linked behind a tail that
+  // passes in the same cycle sees that pass one cycle later (passed_q), which keeps the B pick
+  // out of the link path.
+  logic [NumSlots-1:0] passed_q;
+
+  function automatic logic slot_passing(input logic [SlotIdxW-1:0] slot);
+    logic hit;
+    hit = 1'b0;
     for (int unsigned p = 0; p < NumPorts; p++) begin
-      if (b_sel_load[p]) begin
-        passing[b_sel_idx[p]] = 1'b1;
-      end
+      hit = hit | (b_sel_load[p] && (b_sel_idx[p] == slot));
     end
+    return hit;
+  endfunction
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_passing
+    assign passing[s] = slot_passing(SlotIdxW'(s));
   end
 
   for (genvar k = 0; k < NumDom; k++) begin : g_tail_passing
-    assign tail_passing[k] = key_tail_valid_q[k] && passing[key_tail_q[k]];
+    assign tail_passing[k] = key_tail_valid_q[k] && slot_passing(key_tail_q[k]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passed_q <= '0;
+    end else begin
+      passed_q <= passing;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -259,7 +275,7 @@ module ckb_wr_btable
           head_q[s] <= !evt_tail_live;
           pred_valid_q[s] <= evt_tail_live;
           pred_q[s] <= key_tail_q[evt_key];
-        end else if (pred_valid_q[s] && passing[pred_q[s]]) begin
+        end else if (pred_valid_q[s] && (slot_passing(pred_q[s]) || passed_q[pred_q[s]])) begin
           head_q[s] <= 1'b1;
           pred_valid_q[s] <= 1'b0;
         end

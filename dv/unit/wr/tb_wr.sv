@@ -799,7 +799,7 @@ module tb_wr;
       for (int line = 0; line < NumLines; line++) begin
         if ((owner[line] == OWN_CPU) && (int'(now) >= cpu_until[line])) owner[line] = OWN_NONE;
       end
-      if (snp_valid && snp_ready) begin
+      if (snp_valid && snp_ready && !link_down) begin
         snp_rec_t rec;
         rec.txn = snp_flit.txn;
         rec.sent = now;
