@@ -145,6 +145,10 @@ module ckb_wr
   logic [NumTrk-1:0] head;
   logic [SeqW-1:0] dom_fail_tag[NumDom];
   logic [SeqW-1:0] alloc_fail_tag, commit_fail_tag;
+  logic commit_fail_valid_q;
+  logic [DomW-1:0] commit_fail_dom_q;
+  logic [SeqW-1:0] commit_fail_tag_q;
+
   logic pick_valid, done_valid, done_end;
   logic [TrkIdxW-1:0] pick_idx, done_idx;
   logic alloc_fail_valid, commit_fail_valid;
@@ -340,7 +344,7 @@ module ckb_wr
   // COMMIT
   logic commit_rd_en;
   logic [RowAddrW-1:0] commit_rd_addr;
-  ckb_line_end_t line_end;
+  ckb_line_end_t line_end, line_end_q;
   logic par_fault;
   logic [TrkIdxW-1:0] par_fault_idx;
   logic wack_taken, wack_clear;
@@ -397,10 +401,6 @@ module ckb_wr
 
   // A line's outcome reaches the burst table and the failed domains a cycle later. The next
   // commit decision is two cycles away, so it still sees the failure.
-  ckb_line_end_t line_end_q;
-  logic commit_fail_valid_q;
-  logic [DomW-1:0] commit_fail_dom_q;
-  logic [SeqW-1:0] commit_fail_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
