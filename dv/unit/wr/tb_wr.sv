@@ -65,6 +65,8 @@ module tb_wr;
   int allowed_faults;  // fault codes this test may raise
   int required_faults;  // fault codes this test must raise
   int fault_seen[32];
+  int inj_fired;
+  int inj_fire_at;
   bit flushing;
   bit link_down;
   int flush_started;
@@ -945,8 +947,6 @@ module tb_wr;
 
   // CONTROL: FLUSH, LINK, INJECTION, TICKS AND FAILED DOMAINS
   int injections_left;
-  int inj_fired;
-  int inj_fire_at;
   int inject_next;
   int link_down_until;
 
