@@ -20,6 +20,7 @@ module ckb_fab_link
   logic en_q;
   logic lost_q;
   logic lost_d;
+  logic up_q;  // state is LINK_UP, in a flop of its own to keep the decode off the engines' paths
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -62,22 +63,25 @@ module ckb_fab_link
     if (!rst_ni) begin
       state_q <= LINK_DOWN;
       lost_q  <= 1'b0;
+      up_q    <= 1'b0;
     end else begin
       state_q <= state_d;
       lost_q  <= lost_d;
+      up_q    <= (state_d == LINK_UP);
     end
   end
 
   assign link_req_o = (state_q != LINK_DOWN);
-  assign link_ok_o  = (state_q == LINK_UP) && ack_q && en_q;
+  assign link_ok_o  = up_q && ack_q && en_q;
   // The fabric may return credits in the cycle it raises the acknowledge.
   assign crd_en_o   = (state_q != LINK_DOWN) && ack_q && en_q;
-  assign link_up_o  = (state_q == LINK_UP);
+  assign link_up_o  = up_q;
   assign lost_o     = lost_q;
 
   `include "ckb_assert.svh"
   `CKB_ASSERT_KNOWN(a_state_known, state_q)
   `CKB_ASSERT(a_req_before_up, (state_q == LINK_UP) |-> $past(state_q != LINK_DOWN))
   `CKB_ASSERT(a_ok_implies_up, link_ok_o |-> link_up_o)
+  `CKB_ASSERT(a_up_matches_state, up_q == (state_q == LINK_UP))
 
 endmodule
