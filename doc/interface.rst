@@ -534,10 +534,18 @@ a buffer entry. A credit is a promise that the flit will be consumed without wai
      - out
      - fabric
      - 64
-   * - SNP, RSP, DAT in
+   * - SNP
      - in
      - bridge
-     - its buffer sizes
+     - 8
+   * - RSP
+     - in
+     - bridge
+     - 16
+   * - DAT in
+     - in
+     - bridge
+     - 16 beats
 
 A credit pulse that would take an outbound pool past 64, or an inbound flit sent without a credit, is
 a protocol fault. Release-class messages go first on REQ, with a bound on how long acquire traffic can
@@ -553,6 +561,16 @@ and applied H8. Each side then grants its inbound credits and traffic starts. A 
 (bridge reset, or the bridge cycling its link after a lost message) or an acknowledge that falls
 (fabric reset) takes the link down. Both sides then discard what is in flight from the other, zero
 their outbound credits and come up again through the same handshake.
+
+After ``fab_link_ack_i`` falls the bridge may still show a flit or a credit pulse in the next two
+cycles, and the fabric must discard them. After a fabric-side drop the bridge lowers
+``fab_link_req_o`` before it raises it again, so every bring-up is a full four-phase handshake.
+
+Grant and write-ack flits may carry the line address or zero there, and the bridge ignores it. A
+grant with error status means the bridge did not get ownership. It sends nothing more for that
+request, the line ends unwritten, and its burst is answered SLVERR. A write-ack with error status
+means the line's bytes were not written, and its burst is answered SLVERR. A domain's sequence
+number is kept across a change of its port's mode.
 
 Conditions of use at the home
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -581,6 +599,8 @@ deadlock avoidance), scaled to 64-byte lines.
   beats, treats every snoop outstanding at the bridge as RETURNED, and clears the bridge as owner
   everywhere.
 - H9. Write-acks to the bridge are returned in the order its write-lines were applied.
+- H10. A write-line whose data or data header arrives with a parity error is not merged and is
+  acknowledged with error status.
 
 H7 and H9 assume that the bridge's requests meet one ordering point, as with a single home. A fabric
 that interleaves addresses over several homes must keep that order across them.
@@ -588,7 +608,8 @@ that interleaves addresses over several homes must keep that order across them.
 Snoops
 ~~~~~~
 
-A snoop is answered on SRSP within 6 cycles of its SNP flit whenever an SRSP credit is free. The
+A snoop is answered on SRSP within 6 cycles of its SNP flit whenever an SRSP credit is free,
+counted from the cycle the SNP flit is valid on the pins to the cycle the SRSP flit is valid there. The
 answer never waits for a commit or a request credit.
 
 .. list-table::
@@ -746,6 +767,31 @@ transfer at the chosen point and changes the real traffic.
      - a forced grant timeout
    * - 14
      - a forced watchdog sequence error
+
+``INJ_CTRL.bit`` counts from bit 0 of the transfer as listed below, least significant field first.
+A bit number past the end of the transfer flips nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Bits, from bit 0 upward
+   * - AW, AR
+     - address (40), the five control bytes (40, byte 0 lowest), address parity (5), control parity (5)
+   * - W
+     - data, strobes, last, data parity, strobe parity, last parity
+   * - B
+     - ID, response (2), header parity (2)
+   * - R
+     - ID, response (2), last, header parity (2)
+   * - SNP, RSP, REQ, SRSP
+     - flit (256), flit parity (32)
+   * - DAT in, DAT out
+     - data (256), data parity (32), header (16), header parity (2)
+   * - write buffer
+     - data (256), lane parity (32), mask (32)
+   * - reorder buffer
+     - data (256), data parity (32)
 
 Reconfiguration
 ---------------
