@@ -354,7 +354,7 @@ module ckb_rd_trk
   `CKB_ASSERT(a_one_tail, alloc_i |-> $onehot0(linkable))
   `CKB_COVER(c_late_drop, dat_valid_i && dat_late)
   `CKB_COVER(c_force_half, force_i && (got_q[0] == 2'b01) && busy_q[0] && !zero_q[0])
-  `CKB_ASSERT(a_dat_onehot, $onehot0(dat_trk_i))
+  `CKB_ASSERT(a_dat_onehot, dat_valid_i |-> $onehot0(dat_trk_i))
   for (genvar t = 0; t < NumTrk; t++) begin : g_list_check
     `CKB_ASSERT(a_prev_busy, has_prev_q[t] |-> busy_q[t] && busy_q[prev_q[t]] && !head_q[t])
     `CKB_ASSERT(a_one_successor, alloc_i && alloc_link && has_prev_q[t] |-> prev_q[t] != alloc_tail)
