@@ -1,4 +1,4 @@
-array set opt {threads 1 dont_use {} lefs {} macro_libs {} reset {} aim 1 effort medium}
+array set opt {threads 1 dont_use {} lefs {} macro_libs {} reset {} aim 1 effort medium margin 0.1}
 array set opt $argv
 foreach key {top files sdc out libs} {
   if {![info exists opt($key)]} {
@@ -64,15 +64,18 @@ report_design_area > $dir/area.txt
 report_cell_usage > $dir/cells.txt
 report_memories > $dir/memories.txt
 report_checks -path_count 40 > $dir/paths.txt
-report_checks -path_count 1000000 -slack_max 0 -format end > $dir/failing_endpoints.txt
+set period [get_property [lindex [all_clocks] 0] period]
+set critical [expr {$opt(margin) * $period}]
+report_checks -path_count 1000000 -slack_max $critical -format end > $dir/critical_endpoints.txt
 report_estimate -path_count 4 > $dir/estimate.txt
 report_check_types -max_slew -max_capacitance -max_fanout -violators > $dir/design_rules.txt
 report_self_check > $dir/self_check.txt
 write_netlist $dir/$opt(top).v
 
 # SUMMARY BY UNIT
-# Failing endpoints are grouped by the instances that start and end them. The
-# worst path of each group is reported in full with its logic depth.
+# Endpoints within the margin (a share of the period) are grouped by the
+# instances that start and end them. The worst path of each group is reported
+# in full with its logic depth.
 proc unit_of {name} {
   if {[string first "/" $name] < 0} {
     return port
@@ -104,24 +107,27 @@ proc family_of {name} {
 set groups [dict create]
 set families [dict create]
 set failing 0
-set report [open $dir/failing_endpoints.txt]
+set near 0
+set report [open $dir/critical_endpoints.txt]
 foreach line [split [read $report] "\n"] {
   if {![regexp {^Endpoint (\S+), slack (\S+), from (\S+)} $line -> end slack start]} {
     continue
   }
-  incr failing
+  incr near
+  set fails [expr {$slack < 0}]
+  incr failing $fails
   set key "[unit_of $start] -> [unit_of $end]"
   if {![dict exists $groups $key]} {
-    dict set groups $key [list 0 $slack $start $end]
+    dict set groups $key [list 0 0 $slack $start $end]
   }
-  set entry [dict get $groups $key]
-  dict set groups $key [lreplace $entry 0 0 [expr {[lindex $entry 0] + 1}]]
+  lassign [dict get $groups $key] count count_failing worst first last
+  dict set groups $key [list [incr count] [incr count_failing $fails] $worst $first $last]
   set family [family_of $end]
   if {![dict exists $families $family]} {
-    dict set families $family [list 0 $slack [family_of $start]]
+    dict set families $family [list 0 0 $slack [family_of $start]]
   }
-  set entry [dict get $families $family]
-  dict set families $family [lreplace $entry 0 0 [expr {[lindex $entry 0] + 1}]]
+  lassign [dict get $families $family] count count_failing worst first
+  dict set families $family [list [incr count] [incr count_failing $fails] $worst $first]
 }
 close $report
 
@@ -143,23 +149,25 @@ puts $summary "area (um2): $figure(area)"
 puts $summary "worst setup slack (ps): [format %.1f [worst_slack -max]]"
 puts $summary "total negative slack (ps): [format %.1f [total_negative_slack -max]]"
 puts $summary "failing endpoints: $failing"
+puts $summary "endpoints within the margin (ps): [format %.1f $critical]"
+puts $summary "endpoints within the margin: $near"
 puts $summary ""
-puts $summary [format "%-28s %9s %12s  %s" "start -> end unit" endpoints "worst (ps)" "worst endpoint"]
+puts $summary [format "%-28s %7s %9s %12s  %s" "start -> end unit" failing "in margin" "worst (ps)" "worst endpoint"]
 foreach key [dict keys $groups] {
-  lassign [dict get $groups $key] count slack start end
-  puts $summary [format "%-28s %9d %12.1f  %s" $key $count $slack $end]
+  lassign [dict get $groups $key] count count_failing slack start end
+  puts $summary [format "%-28s %7d %9d %12.1f  %s" $key $count_failing $count $slack $end]
 }
 puts $summary ""
-puts $summary [format "%9s %12s  %s" endpoints "worst (ps)" "failing register <- start of its worst path"]
+puts $summary [format "%7s %9s %12s  %s" failing "in margin" "worst (ps)" "register <- start of its worst path"]
 foreach family [dict keys $families] {
-  lassign [dict get $families $family] count slack start
-  puts $summary [format "%9d %12.1f  %s <- %s" $count $slack $family $start]
+  lassign [dict get $families $family] count count_failing slack start
+  puts $summary [format "%7d %9d %12.1f  %s <- %s" $count_failing $count $slack $family $start]
 }
 close $summary
 
 # Logic depth counts the cells after the launching register or macro, and
 # buffers and inverters are counted apart because layout sizes them anew.
-proc path_depth {file} {
+proc path_depth {file from_port} {
   set depth 0
   set buffers 0
   set cells {}
@@ -171,6 +179,9 @@ proc path_depth {file} {
     lappend cells $cell
   }
   close $report
+  if {$from_port} {
+    set cells [linsert $cells 0 "input port"]
+  }
   foreach cell [lrange $cells 1 end] {
     incr depth
     if {[regexp {^(BUF|INV|HB)} $cell]} {
@@ -184,10 +195,10 @@ set summary [open $dir/summary.txt a]
 puts $summary ""
 puts $summary "worst path of each group"
 foreach key [dict keys $groups] {
-  lassign [dict get $groups $key] count slack start end
+  lassign [dict get $groups $key] count count_failing slack start end
   set name [string map {" -> " "_to_"} $key]
   report_checks -to [endpoint $end] > $dir/path_$name.txt
-  lassign [path_depth $dir/path_$name.txt] depth buffers launch
+  lassign [path_depth $dir/path_$name.txt [expr {[unit_of $start] eq "port"}]] depth buffers launch
   puts $summary "$key: slack $slack ps, $depth cells ($buffers buffers or inverters)"
   puts $summary "  from $start ($launch)"
   puts $summary "  to   $end"
