@@ -46,6 +46,8 @@ def collect(args):
         f"total negative slack, same (ps): "
         f"{need(synth, 'total negative slack (ps)', synth_file):.1f}",
         f"failing endpoints, same: {int(need(synth, 'failing endpoints', synth_file))}",
+        f"endpoints within {need(synth, 'endpoints within the margin (ps)', synth_file):.0f} ps, "
+        f"same: {int(need(synth, 'endpoints within the margin', synth_file))}",
         f"setup slack, slow corner, no wire load (ps): "
         f"{need(slow, 'worst setup slack (ps)', slow_file):.1f}",
         f"setup violations, same: {int(need(slow, 'setup violations', slow_file))}",
