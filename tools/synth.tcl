@@ -140,6 +140,9 @@ foreach key {cells registers area} {
   }
 }
 set macros [llength [get_cells -filter "is_macro == true" *]]
+if {[llength $opt(macro_libs)] > 0 && $macros == 0} {
+  error "synth.tcl: macro libraries were given but the netlist holds no macro"
+}
 
 set summary [open $dir/summary.txt w]
 puts $summary "cells: $figure(cells)"
