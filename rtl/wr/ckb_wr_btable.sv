@@ -47,7 +47,9 @@ module ckb_wr_btable
 
   // SLOT STATE
   logic [NumSlots-1:0] busy_q;
-  logic [NumSlots-1:0] last_q, err_q, decerr_q, sent_q, done_q;
+  logic [NumSlots-1:0] last_q, err_q, decerr_q, sent_q;
+  logic [NumSlots-1:0] done_q;  // every line resolved, a cycle late
+  logic [NumSlots-1:0] turn;  // oldest unsent burst of its ID
   logic [NumSlots-1:0] mw_q;  // completes with a line merged into a newer burst
   logic [NumSlots-1:0] head_q, pred_valid_q;
   logic [NumSlots-1:0] to_pend_q, to_done_q;
@@ -70,8 +72,6 @@ module ckb_wr_btable
   logic obs_valid;
   logic [SlotIdxW-1:0] obs_slot;
   logic [NumSlots-1:0] freed;
-  logic [NumSlots-1:0] passing;  // B order token moves on this cycle
-  logic [NumDom-1:0] tail_passing;
   logic evt_first;
   logic [DomW-1:0] evt_key;
   logic evt_tail_live;
@@ -203,8 +203,15 @@ module ckb_wr_btable
       end
     end
 
-    assign done_q[s] = busy_q[s] && last_q[s] && !sent_q[s] && !mw_q[s] && (open_q[s] == '0) &&
-        (wacks_q[s] == '0);
+    // Registered to keep the counter compares out of the B pick. A slot stays done until its B
+    // is loaded, and sent_q masks it from the next cycle on.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        done_q[s] <= 1'b0;
+      end else begin
+        done_q[s] <= busy_q[s] && last_q[s] && !mw_q[s] && (open_q[s] == '0) && (wacks_q[s] == '0);
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -218,35 +225,10 @@ module ckb_wr_btable
   assign wack_unexpected_o = (|unexpected) && !forced_q && !force_i;
 
   // CHAIN PER ID
-  // The token passes when a B is loaded into its port's output register, so the next B of the
-  // same ID can follow in the cycle after the handshake. A burst linked behind a tail that
-  // passes in the same cycle sees that pass one cycle later (passed_q), which keeps the B pick
-  // out of the link path.
-  logic [NumSlots-1:0] passed_q;
-
-  function automatic logic slot_passing(input logic [SlotIdxW-1:0] slot);
-    logic hit;
-    hit = 1'b0;
-    for (int unsigned p = 0; p < NumPorts; p++) begin
-      hit = hit | (b_sel_load[p] && (b_sel_idx[p] == slot));
-    end
-    return hit;
-  endfunction
-
-  for (genvar s = 0; s < NumSlots; s++) begin : g_passing
-    assign passing[s] = slot_passing(SlotIdxW'(s));
-  end
-
-  for (genvar k = 0; k < NumDom; k++) begin : g_tail_passing
-    assign tail_passing[k] = key_tail_valid_q[k] && slot_passing(key_tail_q[k]);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      passed_q <= '0;
-    end else begin
-      passed_q <= passing;
-    end
+  // A burst may load its B once the burst ahead of it in its ID has loaded its own (sent_q), so
+  // one ID answers a burst every cycle. Every term comes from a register.
+  for (genvar s = 0; s < NumSlots; s++) begin : g_turn
+    assign turn[s] = head_q[s] || (pred_valid_q[s] && sent_q[pred_q[s]]);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -262,7 +244,7 @@ module ckb_wr_btable
       end
     end else begin
       for (int unsigned k = 0; k < NumDom; k++) begin
-        if (tail_passing[k]) begin
+        if (key_tail_valid_q[k] && sent_q[key_tail_q[k]]) begin
           key_tail_valid_q[k] <= 1'b0;
         end
       end
@@ -275,7 +257,7 @@ module ckb_wr_btable
           head_q[s] <= !evt_tail_live;
           pred_valid_q[s] <= evt_tail_live;
           pred_q[s] <= key_tail_q[evt_key];
-        end else if (pred_valid_q[s] && (slot_passing(pred_q[s]) || passed_q[pred_q[s]])) begin
+        end else if (pred_valid_q[s] && sent_q[pred_q[s]]) begin
           head_q[s] <= 1'b1;
           pred_valid_q[s] <= 1'b0;
         end
@@ -294,7 +276,7 @@ module ckb_wr_btable
     ckb_resp_e resp;
 
     for (genvar s = 0; s < NumSlots; s++) begin : g_cand
-      assign cand[s] = done_q[s] && head_q[s] && (port_q[s] == PortW'(p));
+      assign cand[s] = done_q[s] && !sent_q[s] && turn[s] && (port_q[s] == PortW'(p));
     end
 
     ckb_wr_pick #(
