@@ -1150,6 +1150,16 @@ module fe_bench
     wait_idle();
     check_faults("windows");
 
+    // In the safe state a miss is still logged, and answered SLVERR
+    @(negedge clk);
+    safe = 1;
+    both(mk(4, 40'h00_0032_0000, Parts - 1, BusLog2, 1), 0);
+    both(mk(5, 40'h00_0010_0080, Parts - 1, BusLog2, 1), 0);
+    wait_idle();
+    @(negedge clk);
+    safe = 0;
+    check_faults("windows in the safe state");
+
     // A miss behind bursts that wait for W data is still reported at once
     hold_w = 1;
     for (int i = 0; i < 3; i++) begin
