@@ -87,12 +87,14 @@ module ckb_fe_ax
   logic run_q;
   logic [WBeatCntW-1:0] beats_q, owed;
   logic [LineCntW-1:0] lines_q, waiting;
-  logic room, take_pin, counted;
+  logic room, take_pin;
 
   logic [CtlW-1:0] pin_ctl;
   pin_t pin_d, pin_q;
-  logic  pin_valid_q;
-  xfer_t checked;
+  logic pin_valid_q;
+  pin_t flip_q;  // the transfer after the injected flip, ahead of its check
+  logic flip_valid_q;
+  xfer_t flipped, checked;
   logic inj_hit, inj_fired_q;
 
   logic [AddrBytes-1:0] addr_bad;
@@ -139,8 +141,9 @@ module ckb_fe_ax
       ({2'b0, len_i} <= (WBeatCntW'(FlowBeatMax - 1) - owed)) &&
       (!IsWrite || (waiting < LineCntW'(WaitLinesMax)));
 
-  // The pin register always moves on, so the slice behind it keeps a place for it
-  assign slice_room = ({1'b0, slice_count} + (SliceCntW + 1)'(pin_valid_q)) <
+  // The pin and flip registers always move on, so the slice behind them keeps a place for each
+  assign slice_room = ({1'b0, slice_count} + (SliceCntW + 1)'(pin_valid_q) +
+                       (SliceCntW + 1)'(flip_valid_q)) <
       (SliceCntW + 1)'(SliceDepth);
   assign ready_o = slice_room && run_q && accept_en_i && (!valid_i || room);
   assign take_pin = valid_i && ready_o;
@@ -150,7 +153,7 @@ module ckb_fe_ax
       beats_q <= '0;
       lines_q <= '0;
     end else begin
-      beats_q <= beats_q + (counted ? WBeatCntW'(pin_q.beats) : '0) -
+      beats_q <= beats_q + (pin_valid_q ? WBeatCntW'(pin_q.beats) : '0) -
           WBeatCntW'(beat_done_i) - (retire ? WBeatCntW'(retire_beats) : '0);
       if (IsWrite) begin
         lines_q <= lines_q + (pin_valid_q ? pin_q.lines : '0) - LineCntW'(close_i) -
@@ -159,11 +162,10 @@ module ckb_fe_ax
     end
   end
 
-  assign owed_zero_o = (beats_q == '0) && (lines_q == '0) && !pin_valid_q;
+  assign owed_zero_o = (beats_q == '0) && (lines_q == '0) && !pin_valid_q && !flip_valid_q;
 
-  // A read that is never answered owes no R beats, so it is not counted
+  // A read that is never answered owes no R beats, so its count is returned when it is checked
   if (IsWrite) begin : g_retire_write
-    assign counted = pin_valid_q;
     assign retire = retire_i;
     assign retire_beats = retire_beats_i;
     assign retire_lines = retire_lines_i;
@@ -172,13 +174,12 @@ module ckb_fe_ax
   end else begin : g_retire_read
     logic unused_retire;
     assign unused_retire = retire_i ^ (^retire_beats_i) ^ (^retire_lines_i);
-    assign counted = pin_valid_q && !checked_slot.mute;
-    assign retire = 1'b0;
-    assign retire_beats = '0;
+    assign retire = flip_valid_q && checked_slot.mute;
+    assign retire_beats = flip_q.beats;
     assign retire_lines = '0;
   end
 
-  assign mute_taken_o = pin_valid_q && checked_slot.mute;
+  assign mute_taken_o = flip_valid_q && checked_slot.mute;
 
   // PIN REGISTER
   assign pin_ctl = axi_ctl_bytes(
@@ -223,7 +224,24 @@ module ckb_fe_ax
     end
   end
 
-  assign checked = inj_hit ? (pin_q.xfer ^ (XferW'(1) << inj_i.bit_idx)) : pin_q.xfer;
+  assign flipped = inj_hit ? (pin_q.xfer ^ (XferW'(1) << inj_i.bit_idx)) : pin_q.xfer;
+
+  // The flip is registered before the check to keep the arm off the check and window paths
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flip_valid_q <= 1'b0;
+    end else begin
+      flip_valid_q <= pin_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pin_valid_q) begin
+      flip_q <= '{beats: pin_q.beats, lines: pin_q.lines, xfer: flipped};
+    end
+  end
+
+  assign checked = flip_q.xfer;
 
   // PARITY CHECK
   for (genvar b = 0; b < AddrBytes; b++) begin : g_addr_chk
@@ -264,15 +282,15 @@ module ckb_fe_ax
           miss: (win_hit == '0),
           xaddr: xaddr,
           xapar: xapar,
-          beats: pin_q.beats,
-          lines: pin_q.lines,
+          beats: flip_q.beats,
+          lines: flip_q.lines,
           ctl: checked.ctl
       };
 
   // FAULTS
-  // Reported as the burst leaves the pin register, so bursts queued ahead cannot delay them
+  // Reported as the burst is checked, so bursts queued ahead cannot delay them
   always_comb begin
-    fault_d = '{valid: pin_valid_q, code: FC_NONE, index: 8'(PortIdx)};
+    fault_d = '{valid: flip_valid_q, code: FC_NONE, index: 8'(PortIdx)};
     if (checked_slot.mute) begin
       fault_d.code = CtlCode;
     end else if (checked_slot.attr_bad) begin
@@ -302,7 +320,7 @@ module ckb_fe_ax
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_valid_i(pin_valid_q),
+      .push_valid_i(flip_valid_q),
       .push_ready_o(slice_push_ready),
       .push_data_i (checked_slot),
       .pop_valid_o (head_valid),
@@ -367,7 +385,7 @@ module ckb_fe_ax
   assign out_o = out_q;
 
   `CKB_ASSERT_HANDSHAKE(a_out, out_valid_o, out_ready_i, out_o)
-  `CKB_ASSERT(a_slice_never_full, pin_valid_q |-> slice_push_ready)
+  `CKB_ASSERT(a_slice_never_full, flip_valid_q |-> slice_push_ready)
   `CKB_ASSERT(a_beats_limit, beats_q <= WBeatCntW'(FlowBeatMax))
   `CKB_ASSERT(a_beats_no_underflow, beat_done_i |-> (beats_q != '0))
   `CKB_ASSERT(a_lines_no_underflow, close_i |-> (lines_q != '0))
