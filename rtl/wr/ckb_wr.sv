@@ -52,6 +52,8 @@ module ckb_wr
     input logic flush_force_i,
     output logic flush_done_o,  // no busy tracker but parked, nothing owned or outstanding
     output logic [NumPorts-1:0] port_idle_o,  // no write burst slot busy
+    output logic [NumPorts-1:0] trk_skip_o,  // an entry of the port left the intake without a tracker
+    output logic [NumPorts-1:0] trk_free_o,  // a tracker of the port ended
     output logic [NumDom-1:0] dom_failed_o,
     input logic [NumDom-1:0] dom_fail_clr_i,
 
@@ -549,6 +551,24 @@ module ckb_wr
   end
 
   assign flush_done_o = trk_quiet && commit_quiet;
+
+  // PORT TRACKER EVENTS
+  // The port of a tracker is the top of its domain number when there are several ports.
+  logic [PortW-1:0] free_port;
+
+  assign free_port = (NumPorts > 1) ? info[done_idx].domain[DomW-1-:PortW] : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trk_skip_o <= '0;
+      trk_free_o <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        trk_skip_o[p] <= slot_evt.valid && !alloc_valid && (slot_evt.port == PortW'(p));
+        trk_free_o[p] <= done_valid && done_end && (free_port == PortW'(p));
+      end
+    end
+  end
 
   // ASSERTIONS
   `include "ckb_assert.svh"

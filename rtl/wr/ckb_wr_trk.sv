@@ -89,6 +89,7 @@ module ckb_wr_trk
   logic [NumTrk-1:0] line_tail_q;
   logic [NumTrk-1:0] dead_q;  // ends without a message
   logic [NumTrk-1:0] dom_fail_q;  // its domain failed at or before this line
+  logic [NumTrk-1:0] retry_ok_q;  // give-ups left before the final get-ownership
   logic [NumTrk-1:0] to_pend_q, to_pend_d;
   logic [NumTrk-1:0] to_done_q, to_done_d;
   logic [3:0] retry_q[NumTrk];
@@ -113,8 +114,7 @@ module ckb_wr_trk
     assign freed_o[t] = done_valid_i && done_end_i && (done_idx_i == TrkIdxW'(t));
     assign holding[t] = (state_q[t] != TRK_IDLE) && (state_q[t] != TRK_WAIT) &&
         (state_q[t] != TRK_DEAD) && !dead_q[t];
-    assign req_vec[t] = (state_q[t] == TRK_REQ) && !fail_any[t] &&
-        ((retry_q[t] < retry_max_i) || head_i[t]);
+    assign req_vec[t] = (state_q[t] == TRK_REQ) && !fail_any[t] && (retry_ok_q[t] || head_i[t]);
     assign rdy_write_o[t] = (state_q[t] == TRK_OWN) && !fail_any[t] && !give_up_q[t] &&
         !merging_q[t] && head_i[t];
     assign rdy_rel_o[t] = (state_q[t] == TRK_OWN) && fail_any[t] && !merging_q[t];
@@ -125,7 +125,7 @@ module ckb_wr_trk
     assign mergeable_o[t] = ((state_q[t] == TRK_WAIT) || (state_q[t] == TRK_REQ) ||
         (state_q[t] == TRK_ACQ) || (state_q[t] == TRK_OWN)) && !fail_any[t] && !merging_q[t] &&
         !must_end_q[t] &&
-        (retry_q[t] < retry_max_i);
+        retry_ok_q[t];
   end
 
   assign line_tail_o = line_tail_q;
@@ -344,6 +344,7 @@ module ckb_wr_trk
         line_tail_q[t] <= 1'b0;
         dead_q[t] <= 1'b0;
         dom_fail_q[t] <= 1'b0;
+        retry_ok_q[t] <= 1'b0;
         retry_q[t] <= '0;
         age_q[t] <= '0;
         to_pend_q[t] <= 1'b0;
@@ -367,6 +368,7 @@ module ckb_wr_trk
         must_end_q[t] <= must_end_d[t];
         give_up_q[t] <= give_up_d[t];
         retry_q[t] <= retry_d[t];
+        retry_ok_q[t] <= (retry_d[t] < retry_max_i);
         age_q[t] <= age_d[t];
         to_pend_q[t] <= to_pend_d[t];
         to_done_q[t] <= to_done_d[t];
