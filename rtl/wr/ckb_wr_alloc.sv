@@ -373,6 +373,8 @@ module ckb_wr_alloc
   // The linter takes the disable clause of these assertions for a synchronous use of the reset
   // verilator lint_off SYNCASYNCNET
   `CKB_ASSERT(a_alloc_free, do_alloc |-> !busy_i[free_trk_q])
+  // the free tracker pick relies on a cycle without allocation after each one
+  `CKB_ASSERT(a_alloc_spacing, do_alloc |=> !do_alloc)
   `CKB_ASSERT(a_wait_onehot, $onehot0(wait_vec))
   `CKB_ASSERT(a_wline_known, wline_valid_i |-> !$isunknown({wline_i.kind, wline_i.first,
                                                             wline_i.last, wline_i.port, wline_i.id}
