@@ -22,6 +22,7 @@ module ckb_rd
     output ckb_resp_e                 r_resp_o [NumPorts],
     output logic      [ NumPorts-1:0] r_last_o,
     output logic      [ NumPorts-1:0] r_upper_o,
+    output logic      [ NumPorts-1:0] r_end_o,    // the beat ends its piece
 
     // FABRIC
     output logic                         acq_valid_o,   // read-once
@@ -62,6 +63,7 @@ module ckb_rd
     ckb_resp_e          resp;
     logic               zero;
     logic               last;
+    logic               piece_end;
     logic               upper;
     logic [RdSlotW-1:0] slot;
   } beat_info_t;
@@ -362,6 +364,7 @@ module ckb_rd
         .beat_row_o  (beat_row[p]),
         .beat_upper_o(beat_info[p].upper),
         .beat_last_o (beat_info[p].last),
+        .beat_end_o  (beat_info[p].piece_end),
         .beat_id_o   (beat_info[p].id),
         .beat_resp_o (beat_info[p].resp),
         .beat_zero_o (beat_info[p].zero),
@@ -473,6 +476,7 @@ module ckb_rd
         .resp_i        (beat_info[p].resp),
         .zero_i        (beat_info[p].zero),
         .last_i        (beat_info[p].last),
+        .end_i         (beat_info[p].piece_end),
         .upper_i       (beat_info[p].upper),
         .slot_i        (beat_info[p].slot),
         .row_i         (rob_rd_data[RowUsedW-1:0]),
@@ -484,6 +488,7 @@ module ckb_rd
         .r_resp_o      (r_resp_o[p]),
         .r_last_o      (r_last_o[p]),
         .r_upper_o     (r_upper_o[p]),
+        .r_end_o       (r_end_o[p]),
         .release_o     (slot_release[p]),
         .release_slot_o(slot_release_idx[p]),
         .bad_o         (rob_bad[p]),

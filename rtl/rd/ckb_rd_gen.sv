@@ -23,6 +23,7 @@ module ckb_rd_gen
     output logic      [BufAddrW-1:0] beat_row_o,
     output logic                     beat_upper_o,
     output logic                     beat_last_o,
+    output logic                     beat_end_o,    // last beat of the piece
     output logic      [  AxiIdW-1:0] beat_id_o,
     output ckb_resp_e                beat_resp_o,
     output logic                     beat_zero_o,
@@ -154,6 +155,7 @@ module ckb_rd_gen
   assign beat_row_o = {cur_trk_q, addr_q[LineOffW-1]};
   assign beat_upper_o = addr_q[LineOffW-2];
   assign beat_last_o = cur_burst_last_q && final_beat;
+  assign beat_end_o = final_beat;
   assign beat_id_o = cur_id_q;
   assign beat_resp_o = cur_resp_q;
   assign beat_zero_o = cur_zero_q;

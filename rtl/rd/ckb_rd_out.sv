@@ -20,6 +20,7 @@ module ckb_rd_out
     input  ckb_resp_e               resp_i,
     input  logic                    zero_i,
     input  logic                    last_i,
+    input  logic                    end_i,       // last beat of its piece
     input  logic                    upper_i,
     input  logic      [RdSlotW-1:0] slot_i,
     input  logic      [   RowW-1:0] row_i,       // reorder buffer data, the cycle after a read
@@ -33,6 +34,7 @@ module ckb_rd_out
     output ckb_resp_e                 r_resp_o,
     output logic                      r_last_o,
     output logic                      r_upper_o,
+    output logic                      r_end_o,
 
     // STATUS
     output logic               release_o,       // last beat of a burst left
@@ -51,6 +53,7 @@ module ckb_rd_out
     ckb_resp_e          resp;
     logic               zero;
     logic               last;
+    logic               piece_end;
     logic               upper;
     logic [RdSlotW-1:0] slot;
   } info_t;
@@ -61,6 +64,7 @@ module ckb_rd_out
     logic [AxiIdW-1:0]    id;
     ckb_resp_e            resp;
     logic                 last;
+    logic                 piece_end;
     logic                 upper;
     logic [RdSlotW-1:0]   slot;
   } out_beat_t;
@@ -105,6 +109,7 @@ module ckb_rd_out
           resp: resp_i,
           zero: zero_i,
           last: last_i,
+          piece_end: end_i,
           upper: upper_i,
           slot: slot_i
       };
@@ -159,6 +164,7 @@ module ckb_rd_out
     s2_out.id    = s2_info_q.id;
     s2_out.resp  = s2_bad ? AXI_RESP_SLVERR : s2_info_q.resp;
     s2_out.last  = s2_info_q.last;
+    s2_out.piece_end = s2_info_q.piece_end;
     s2_out.upper = s2_info_q.upper;
     s2_out.slot  = s2_info_q.slot;
   end
@@ -192,6 +198,7 @@ module ckb_rd_out
   assign r_resp_o = out_beat.resp;
   assign r_last_o = out_beat.last;
   assign r_upper_o = out_beat.upper;
+  assign r_end_o = out_beat.piece_end;
   assign release_o = pop && out_beat.last;
   assign release_slot_o = out_beat.slot;
 
