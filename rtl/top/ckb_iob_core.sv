@@ -200,6 +200,9 @@ module ckb_iob_core
   ckb_resp_e r_resp[NumPorts];
   logic [NumPorts-1:0] r_last;
   logic [NumPorts-1:0] r_upper;
+  logic [NumPorts-1:0] r_end;
+  logic [NumPorts-1:0] wr_trk_skip;
+  logic [NumPorts-1:0] wr_trk_free;
 
   logic wr_acq_valid;
   logic wr_acq_ready;
@@ -328,8 +331,43 @@ module ckb_iob_core
     assign rline_valid = fe_rline_valid[0];
     assign fe_rline_ready[0] = rline_ready;
     assign rline = fe_rline[0];
+
+    // Tracker and piece events serve the caps of the port arbiter only
+    logic unused_cap_events;
+    assign unused_cap_events = ^{wr_trk_skip, wr_trk_free, r_end};
   end else begin : g_multi
-    $error("ckb_iob_core: only the one-port build is supported so far");
+    ckb_qos_t [NumPorts-1:0] qos;
+
+    for (genvar p = 0; p < NumPorts; p++) begin : g_qos
+      assign qos[p] = active_cfg[p].qos;
+    end
+
+    ckb_port_arb #(
+        .NumPorts(NumPorts)
+    ) u_port_arb (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_n),
+        .qos_i           (qos),
+        .fe_wline_valid_i(fe_wline_valid),
+        .fe_wline_ready_o(fe_wline_ready),
+        .fe_wline_i      (fe_wline),
+        .wline_valid_o   (wline_valid),
+        .wline_ready_i   (wline_ready),
+        .wline_o         (wline),
+        .wr_trk_skip_i   (wr_trk_skip),
+        .wr_trk_free_i   (wr_trk_free),
+        .b_done_i        (s_bvalid_o & s_bready_i),
+        .fe_rline_valid_i(fe_rline_valid),
+        .fe_rline_ready_o(fe_rline_ready),
+        .fe_rline_i      (fe_rline),
+        .rline_valid_o   (rline_valid),
+        .rline_ready_i   (rline_ready),
+        .rline_o         (rline),
+        .r_take_i        (r_valid & r_ready),
+        .r_take_end_i    (r_end),
+        .r_done_i        (s_rvalid_o & s_rready_i),
+        .r_done_last_i   (s_rlast_o)
+    );
   end
 
   // WRITE ENGINE
@@ -375,6 +413,8 @@ module ckb_iob_core
       .flush_force_i  (flush_force),
       .flush_done_o   (wr_flush_done),
       .port_idle_o    (wr_port_idle),
+      .trk_skip_o     (wr_trk_skip),
+      .trk_free_o     (wr_trk_free),
       .dom_failed_o   (dom_failed),
       .dom_fail_clr_i (dom_fail_clr),
       .tick_i         (tick),
@@ -402,6 +442,7 @@ module ckb_iob_core
       .r_resp_o       (r_resp),
       .r_last_o       (r_last),
       .r_upper_o      (r_upper),
+      .r_end_o        (r_end),
       .acq_valid_o    (rd_acq_valid),
       .acq_ready_i    (rd_acq_ready),
       .acq_flit_o     (rd_acq_flit),
