@@ -48,7 +48,7 @@ test-unit: $(addprefix unit-,$(UNITS))
 
 unit-%:
 	@mkdir -p $(BUILD)/test
-	@$(call sim_unit,dv/unit/$*/files.f,tb_$*,$(SEED),$(BUILD)/test/unit_$*.log) && \
+	@$(call sim_unit,dv/unit/$*/files.f,tb_$*,$(SEED),$(BUILD)/test/unit_$*.log,ckb_$*) && \
 	  echo "PASS unit_$*" > $(BUILD)/test/unit_$*.result || \
 	  { tail -30 $(BUILD)/test/unit_$*.log; echo "FAIL unit_$*" > $(BUILD)/test/unit_$*.result; }
 
