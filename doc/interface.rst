@@ -395,7 +395,8 @@ lanes from the line as AXI places them. Read data keeps the parity it arrived wi
      - zero, correct parity
 
 A read that is not performed is answered with every beat of the burst, in order with the other
-bursts of its ID.
+bursts of its ID. When a flush ends a read by force, each piece still waiting returns SLVERR with zero
+data and correct parity, in per-ID order, and late data for it is dropped without a fault.
 
 Fabric messages
 ---------------
@@ -738,7 +739,13 @@ reported on ``fault_code_o``.
 
 Timeouts count in ticks of a free-running prescaler of ``TICK_DIV`` cycles. A grant, write-ack or
 read data still missing after ``TIMEOUT`` ticks is a fatal timeout. The detection time therefore
-varies by up to one tick.
+varies by up to one tick. A ``TIMEOUT`` of zero turns the timeouts off. A read's age counts from the
+allocation of its tracker, so time spent waiting for an acquire credit is included.
+
+A DAT in beat whose ``txn`` is 48 or more, names an idle tracker, repeats a beat already received,
+or arrives before its read-once was sent is a protocol fault, and the beat is dropped. A grant to a
+tracker that has no get-ownership outstanding, and a write-ack for a slot with no write-line
+awaiting it, are protocol faults too.
 
 The ordering watchdog watches only the fabric and B boundaries. Per domain it checks that ordered
 write-lines leave with consecutive sequence numbers, that write-acks return in write-line order and
