@@ -1,0 +1,3 @@
+-f rtl/ckb_iob_x4.f
+-f rtl/macro_models.f
+dv/tb/tb_x4_port.sv
