@@ -123,8 +123,9 @@ def _sample_fault(code):
 
 
 def random_burst(rng, base, span, bursts=(bm.FIXED, bm.INCR, bm.WRAP), sizes=range(6),
-                 max_length=16):
+                 max_length=16, data_bytes=DATA_BYTES):
     """A legal burst inside [base, base + span)."""
+    sizes = [size for size in sizes if (1 << size) <= data_bytes]
     while True:
         burst = rng.choice(bursts)
         size = rng.choice(list(sizes))
@@ -137,21 +138,22 @@ def random_burst(rng, base, span, bursts=(bm.FIXED, bm.INCR, bm.WRAP), sizes=ran
         if burst == bm.WRAP or rng.random() < 0.5:
             addr -= addr % number_bytes
         end = addr - addr % number_bytes + number_bytes * length
-        if end > base + span or not bm.burst_is_legal(addr, length, size, burst, DATA_BYTES):
+        if end > base + span or not bm.burst_is_legal(addr, length, size, burst, data_bytes):
             continue
         return dict(addr=addr, length=length, size=size, burst=burst)
 
 
-def random_strobes(rng, length, zero_probability=0.15, partial_probability=0.3):
+def random_strobes(rng, length, zero_probability=0.15, partial_probability=0.3,
+                   data_bytes=DATA_BYTES):
     strobes = []
     for _ in range(length):
         draw = rng.random()
         if draw < zero_probability:
             strobes.append(0)
         elif draw < zero_probability + partial_probability:
-            strobes.append(rng.getrandbits(DATA_BYTES))
+            strobes.append(rng.getrandbits(data_bytes))
         else:
-            strobes.append((1 << DATA_BYTES) - 1)
+            strobes.append((1 << data_bytes) - 1)
     return strobes
 
 
