@@ -240,7 +240,7 @@ module regs_bench
 
   // The safety unit registers the arm one cycle after the pulse
   always @(posedge clk_i) begin
-    if (inj_arm) inj_armed <= 1'b1;
+    if (rst_ni && inj_arm) inj_armed <= 1'b1;
   end
 
   // APB DRIVER
