@@ -283,6 +283,16 @@ state) becomes a single dropped entry. After a W parity error the faulty line an
 of the burst become one dropped entry, the remaining beats are consumed, and lines handed on earlier
 stay written.
 
+Bursts of a shape the bridge does not perform are answered SLVERR without fabric traffic and without
+a fault: a reserved BURST code, a WRAP length other than 2, 4, 8 or 16 beats, a WRAP start address not
+aligned to SIZE, and a SIZE wider than the bus. ``WLAST`` is not checked against LEN. A burst ends
+after LEN + 1 beats, except a burst with a corrupted ID, LEN or shape byte, whose beats are taken up
+to ``WLAST``.
+
+An AW or AR reports at most one fault, in this order of priority: control parity, then address or
+attribute parity, then window miss. In the safe state a window miss is still logged but the burst is
+answered SLVERR.
+
 A port accepts a new AW only while fewer than 64 of its lines wait for W data, and only while the W
 beats still owed by accepted bursts, plus the new burst's length, stay at or below 512. It accepts a
 new AR only while the R beats still owed by accepted read bursts, plus the new one's, stay at or below
