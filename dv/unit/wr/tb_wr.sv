@@ -461,6 +461,10 @@ module tb_wr;
   int dat_return_q[$];
   logic [7:0] memory[NumLines][LineBytes];
   int snoop_tag;
+  bit grant_inflight[NumLines];
+  int grant_sent_at[NumLines];
+  int pend_since[NumLines];
+  int pending_bound;
   bit seq_seen[NumDom];
   logic [SeqW-1:0] last_seq[NumDom];
 
@@ -653,6 +657,7 @@ module tb_wr;
         if (!older && (owner[line] == OWN_NONE) && !snoop_out[line]) begin
           rsp_t r;
           owner[line] = OWN_BRIDGE;
+          grant_inflight[line] = 1'b1;
           r.due = now + $urandom_range(grant_lat_min, grant_lat_max);
           if (getown_count++ == slow_grant_at) r.due = now + 400;
           r.flit = '0;
@@ -768,6 +773,10 @@ module tb_wr;
         if (rsp_q[k].due <= int'(now)) begin
           rsp_valid <= 1'b1;
           rsp_flit  <= rsp_q[k].flit;
+          if (rsp_q[k].flit.op == OP_GRANT) begin
+            grant_inflight[int'(rsp_q[k].flit.addr[AddrW-1:LineOffW])] = 1'b0;
+            grant_sent_at[int'(rsp_q[k].flit.addr[AddrW-1:LineOffW])]  = now;
+          end
           if (rsp_q[k].flit.op == OP_WR_ACK) begin
             for (int j = 0; j < wack_cover[int'(rsp_q[k].flit.mask)].size(); j++) begin
               ents[wack_cover[int'(rsp_q[k].flit.mask)][j]].acked = 1'b1;
@@ -777,6 +786,18 @@ module tb_wr;
           end
           rsp_q.delete(k);
           break;
+        end
+      end
+
+      // A PENDING answer promises a release-class message: it must come soon after the bridge
+      // has its grant, whatever the tracker waits for.
+      for (int line = 0; line < line_pool; line++) begin
+        int start;
+        start = (pend_since[line] > grant_sent_at[line]) ? pend_since[line] : grant_sent_at[line];
+        if (snoop_wait_rel[line] && !grant_inflight[line] && !link_down &&
+            (int'(now) - start == pending_bound)) begin
+          fail($sformatf(
+               "line %0h: no release-class message %0d cycles after PENDING", line, pending_bound));
         end
       end
 
@@ -842,6 +863,7 @@ module tb_wr;
           cpu_until[line] = now + $urandom_range(2, 12);
         end else if (owner[line] == OWN_BRIDGE) begin
           snoop_wait_rel[line] = 1'b1;
+          pend_since[line] = now;
         end else begin
           snoop_out[line] = 1'b0;
           owner[line] = OWN_CPU;
@@ -1083,6 +1105,7 @@ module tb_wr;
     crd_loop = 20;
     dmode = DMODE_PER_ID;
     grant_err_pct = 0;
+    pending_bound = 200;
     wack_err_pct = 0;
     inject_count = 0;
     flush_at = 0;
