@@ -912,6 +912,14 @@ class X1Env:
                     match = event
                     break
             # Faults of one code in one cycle give one event, so an event may serve several.
+            # Another fault in the window may have hidden this one, because only one code is
+            # shown per cycle; FAULT_STATUS still has to hold it.
+            if match is None and trigger is not None:
+                masked = [event for event in events
+                          if trigger <= event[0] <= trigger + FAULT_REPORT_LIMIT and event[1] != code]
+                if masked:
+                    self.notes.append(f"fault {code} of cycle {trigger} may be hidden by {masked[0]}")
+                    continue
             if match is None:
                 window = "" if trigger is None else f" within {FAULT_REPORT_LIMIT} cycles of {trigger}"
                 self.error(f"fault {code} not reported{window}")

@@ -1,6 +1,9 @@
-import cocotb
+import random
 
-from dv.env.env import X1Env
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from dv.env.env import X1Env, random_burst
 from dv.model import bridge as bm
 
 LIMIT_US = 400
@@ -153,4 +156,40 @@ async def w_parity_after_earlier_lines_are_visible(dut):
     env.check_memory()
     await env.clear_failed_domains([13])
     env.write(awid=13, addr=0x48_1000, length=2)
+    await env.finish()
+
+
+@cocotb.parametrize(seed=[201, 202, 203])
+@cocotb.test(timeout_time=LIMIT_US * 3, timeout_unit="us")
+async def random_errors_and_failed_domains(dut, seed):
+    rng = random.Random(seed)
+    env = X1Env(dut, seed=seed, backpressure=rng.choice((0, 0.3, 0.7)), gaps=rng.choice((0, 0.3)))
+    await env.start()
+    mode = rng.choice((bm.DMODE_PER_ID, bm.DMODE_PER_PORT, bm.DMODE_RELAXED))
+    if mode != bm.DMODE_PER_ID:
+        await env.set_dmode(mode)
+    await env.set_window(0, bm.Window(en=True, size_log2=24, base=0, target=0))
+
+    # W parity, AW address parity and window misses among ordinary writes; failed domains stay failed
+    for _ in range(120):
+        awid = rng.randrange(16)
+        if rng.random() < 0.6:
+            shape = random_burst(rng, 0x20_0000 + 0x1000 * awid, 0x1000, max_length=rng.choice((4, 16)))
+            draw = rng.random()
+            extra = {}
+            if draw < 0.08:
+                extra = dict(w_par_beat=rng.randrange(shape["length"]),
+                             w_par=rng.choice(("data", "strobe", "last")))
+            elif draw < 0.12:
+                extra = dict(aw_addr_par=(rng.randrange(5),))
+            elif draw < 0.15:
+                shape["addr"] = 0x400_0000 + shape["addr"] % 0x1000
+            env.write(awid=awid, **shape, **extra)
+        else:
+            extra = dict(ar_addr_par=(rng.randrange(5),)) if rng.random() < 0.08 else {}
+            env.read(arid=awid, **random_burst(rng, 0x60_0000, 0x8000), **extra)
+        if rng.random() < 0.05:
+            await ClockCycles(dut.clk, rng.randrange(100))
+    await env.wait_all(timeout_cycles=60000)
+    env.check_memory()
     await env.finish()
