@@ -179,9 +179,11 @@ class WriteHandle:
 
 
 class ReadHandle:
-    def __init__(self, expect, check_data=True):
+    def __init__(self, expect, check_data=True, racy=False):
         self.expect = expect
         self.check_data = check_data
+        self.racy = racy  # writes to the same lines may land while the read is in flight
+        self.first_version = {}
         self.allowed_resp = set(expect.resp)
         self.bad_parity_ok = False
         self.ar_cycle = None
@@ -217,6 +219,8 @@ class X1Env:
         self.checkers = WriteCheckers(self.home, data_bytes=DATA_BYTES, ports=1,
                                       translate=self.model.translate, **(checker_options or {}))
         self.cpus = []
+        self.line_versions = {}  # line -> every content the home has held since the test began
+        self.home.on_write.append(self._on_home_write)
 
         bus = AxiBus.from_prefix(dut, "s_axi")
         reset = dict(reset=dut.rst_n, reset_active_level=False)
@@ -586,10 +590,10 @@ class X1Env:
         return handle
 
     def read(self, arid, addr, length=1, size=5, burst=bm.INCR, ar_addr_par=(), ar_ctl_par=(),
-             check_data=True, lock=0, cache=0, prot=0, qos=0):
+             check_data=True, lock=0, cache=0, prot=0, qos=0, racy=False):
         expect = self.model.read(0, arid, addr, length, size, burst, addr_par_bytes=ar_addr_par,
                                  ctl_par_bytes=ar_ctl_par)
-        handle = ReadHandle(expect, check_data)
+        handle = ReadHandle(expect, check_data, racy)
         _sample_read(expect)
         if ar_addr_par or ar_ctl_par:
             self._inject("ar", self.ar_queued, parity_mask(ar_addr_par), parity_mask(ar_ctl_par))
@@ -631,6 +635,13 @@ class X1Env:
         self.expected_faults.append((code, trigger))
 
     # MONITOR
+    def _on_home_write(self, record):
+        if record.status == "applied":
+            self.line_versions.setdefault(record.line, []).append(bytes(self.home.read_line(record.line)))
+
+    def _version_count(self, line):
+        return len(self.line_versions.get(line, ()))
+
     def _bit(self, handle, name):
         try:
             return int(handle.value)
@@ -773,6 +784,7 @@ class X1Env:
         if expect.performed:
             for line in expect.lines():
                 handle.snapshot[line] = bytes(self.home.read_line(line))
+                handle.first_version[line] = self._version_count(line)
         if not expect.answered:
             handle.done.set()
 
@@ -809,7 +821,9 @@ class X1Env:
         bad_lanes = self._bit(dut.r_dpar_bad, "r_dpar_bad")
         if bad_lanes and not handle.bad_parity_ok and not self.allow_pin_parity:
             self.error(f"R data parity wrong on lanes {bad_lanes:#x} of {what}")
-        if rresp == bm.OKAY or expect.zero_data:
+        if rresp == bm.OKAY and handle.racy:
+            self._check_racy_beat(handle, index, data, what)
+        elif rresp == bm.OKAY or expect.zero_data:
             if handle.check_data or expect.zero_data:
                 lanes = expect.expected_lanes(index, lambda line: handle.snapshot[line])
                 bad = [lane for lane, byte in lanes.items() if (data >> (8 * lane)) & 0xFF != byte]
@@ -856,6 +870,19 @@ class X1Env:
                 self.error(f"home line {address:#012x} differs from the model at bytes {bad[:16]}")
             checked += 1
         return checked
+
+    def _check_racy_beat(self, handle, index, data, what):
+        """Each line of a beat must equal one content the home held from the AR on."""
+        by_line = {}
+        for lane, addr in handle.expect.beats[index].lane_addrs.items():
+            by_line.setdefault(bm.line_of(addr), []).append((lane, addr % bm.LINE_BYTES))
+        for line, lanes in by_line.items():
+            versions = [handle.snapshot[line]]
+            versions += self.line_versions.get(line, [])[handle.first_version[line]:]
+            if not any(all((data >> (8 * lane)) & 0xFF == version[offset] for lane, offset in lanes)
+                       for version in versions):
+                self.error(f"RDATA of line {line:#x} matches no content the home held since the AR, "
+                           f"{what}")
 
     # COMPLETION AND CHECKS
     async def wait_all(self, timeout_cycles=25000):

@@ -86,3 +86,21 @@ async def random_reads(dut):
     for _ in range(160):
         env.read(arid=rng.randrange(16), **random_burst(rng, 0x80_0000, 0x8000, max_length=32))
     await env.finish()
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def reads_race_writes(dut):
+    env = X1Env(dut, seed=27, backpressure=0.3)
+    await env.start()
+    rng = random.Random(27)
+
+    # Order is free, but every line read must be one whole state of that line at the home
+    lines = [0x90_0000 + 64 * line for line in range(6)]
+    for _ in range(120):
+        line = rng.choice(lines)
+        if rng.random() < 0.5:
+            env.write(awid=rng.randrange(8), addr=line + 8 * rng.randrange(4), length=rng.choice((1, 2)),
+                      size=rng.choice((3, 5)))
+        else:
+            env.read(arid=rng.randrange(8), addr=line, length=2, racy=True)
+    await env.finish()
