@@ -184,6 +184,7 @@ class ReadHandle:
         self.check_data = check_data
         self.racy = racy  # writes to the same lines may land while the read is in flight
         self.first_version = {}
+        self.candidates = {}
         self.allowed_resp = set(expect.resp)
         self.bad_parity_ok = False
         self.ar_cycle = None
@@ -872,17 +873,20 @@ class X1Env:
         return checked
 
     def _check_racy_beat(self, handle, index, data, what):
-        """Each line of a beat must equal one content the home held from the AR on."""
+        """Every beat of a line must come from one content the home held from the AR on."""
         by_line = {}
         for lane, addr in handle.expect.beats[index].lane_addrs.items():
             by_line.setdefault(bm.line_of(addr), []).append((lane, addr % bm.LINE_BYTES))
         for line, lanes in by_line.items():
             versions = [handle.snapshot[line]]
             versions += self.line_versions.get(line, [])[handle.first_version[line]:]
-            if not any(all((data >> (8 * lane)) & 0xFF == version[offset] for lane, offset in lanes)
-                       for version in versions):
-                self.error(f"RDATA of line {line:#x} matches no content the home held since the AR, "
-                           f"{what}")
+            fits = {number for number, version in enumerate(versions)
+                    if all((data >> (8 * lane)) & 0xFF == version[offset] for lane, offset in lanes)}
+            candidates = handle.candidates.get(line)
+            handle.candidates[line] = fits if candidates is None else candidates & fits
+            if not handle.candidates[line]:
+                self.error(f"RDATA of line {line:#x} matches no single content the home held "
+                           f"since the AR, {what}")
 
     # COMPLETION AND CHECKS
     async def wait_all(self, timeout_cycles=25000):
