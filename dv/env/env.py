@@ -873,7 +873,10 @@ class X1Env:
         return checked
 
     def _check_racy_beat(self, handle, index, data, what):
-        """Every beat of a line must come from one content the home held from the AR on."""
+        """Every beat of a line must come from one content the home held from the AR on.
+
+        Only for bursts that read each line once; a WRAP or FIXED burst may read a line twice.
+        """
         by_line = {}
         for lane, addr in handle.expect.beats[index].lane_addrs.items():
             by_line.setdefault(bm.line_of(addr), []).append((lane, addr % bm.LINE_BYTES))
