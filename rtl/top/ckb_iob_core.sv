@@ -557,6 +557,15 @@ module ckb_iob_core
     faults[FeFaults*NumPorts+12] = ctrl_fault;
   end
 
+  // A burst ended by a forced flush is answered without its write-acks, so the watchdog's B check
+  // must not see it
+  ckb_obs_t obs_b_checked;
+
+  always_comb begin
+    obs_b_checked = obs_b;
+    obs_b_checked.valid = obs_b.valid && !flush_force;
+  end
+
   ckb_safety #(
       .NumSrc(NumSrc),
       .NumInj(NumInj)
@@ -566,7 +575,7 @@ module ckb_iob_core
       .fault_i      (faults),
       .obs_wrline_i (obs_wrline),
       .obs_wack_i   (obs_wack),
-      .obs_b_i      (obs_b),
+      .obs_b_i      (obs_b_checked),
       .glb_cfg_i    (glb_cfg),
       .status_clr_i (fault_clr),
       .promote_i    (fault_promote),
