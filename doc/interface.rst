@@ -559,8 +559,12 @@ a buffer entry. A credit is a promise that the flit will be consumed without wai
      - 16 beats
 
 A credit pulse that would take an outbound pool past 64, or an inbound flit sent without a credit, is
-a protocol fault. Release-class messages go first on REQ, with a bound on how long acquire traffic can
-wait behind them. SRSP has its own pool, so snoop responses never wait behind requests.
+a protocol fault, and the flit is dropped. Credit pulses while the link is down are ignored. After
+link-up the bridge grants its inbound credits one pulse per cycle.
+
+Release-class messages go first on REQ. After 8 release-class flits in a row while an acquire flit
+waited with a credit, that acquire flit goes next. The acquire class alternates between get-ownership
+and read-once. SRSP has its own pool, so snoop responses never wait behind requests.
 
 Link bring-up
 ~~~~~~~~~~~~~
@@ -731,7 +735,7 @@ read.
      - fatal
    * - 24
      - ``FC_LINK_LOST``
-     - fabric link lost with traffic outstanding
+     - fabric acknowledge fell while the link was up
      - fatal, forced end
    * - 25
      - ``FC_WIN_MISS``
@@ -760,7 +764,9 @@ awaiting it, are protocol faults too.
 The ordering watchdog watches only the fabric and B boundaries. Per domain it checks that ordered
 write-lines leave with consecutive sequence numbers, that write-acks return in write-line order and
 never ahead of their write-line, and that no B response leaves while a write-line of its burst is
-unacknowledged. The first ordered write-line of a domain after reset sets its starting point.
+unacknowledged. The first ordered write-line of a domain after reset sets its starting point. After
+a forced end the write-ack and B checks stop, because write-acks may have been lost, and the
+write-line order check stays on.
 
 Error injection arms a one-shot single-bit flip through ``INJ_CTRL``. The flip acts on the next
 transfer at the chosen point and changes the real traffic.
