@@ -227,8 +227,14 @@ module ckb_wr_btable
   // CHAIN PER ID
   // A burst may load its B once the burst ahead of it in its ID has loaded its own (sent_q), so
   // one ID answers a burst every cycle. Every term comes from a register.
+  // The four-port build waits for the head token itself, a cycle later, to keep the read of
+  // the predecessor out of its four B picks. A 128-bit port needs four W beats a line anyway.
   for (genvar s = 0; s < NumSlots; s++) begin : g_turn
-    assign turn[s] = head_q[s] || (pred_valid_q[s] && sent_q[pred_q[s]]);
+    if (NumPorts > 1) begin : g_head
+      assign turn[s] = head_q[s];
+    end else begin : g_early
+      assign turn[s] = head_q[s] || (pred_valid_q[s] && sent_q[pred_q[s]]);
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
