@@ -369,14 +369,22 @@ class X1Env:
         for handle in self.ar_order:
             handle.lost = True
             handle.done.set()
-        self.checkers.reset(self.fabric.now())
         # The channel drivers keep their queues through a reset, so empty them here.
         for channel in (self.aw_source, self.w_source, self.b_sink, self.ar_source, self.r_sink):
             channel.clear()
         self._clear_traffic()
         self.model.reset()
         self.error_domains = set()
+
+        # A write-line sent before the reset may still be applied until the home sees the link
+        # drop, so the checkers forget open bursts only then.
         await ClockCycles(self.dut.clk, cycles)
+        for _ in range(20):
+            if not self.fabric.link.up:
+                break
+            await RisingEdge(self.dut.clk)
+        await RisingEdge(self.dut.clk)
+        self.checkers.reset(self.fabric.now())
         self.dut.rst_n.value = 1
         self.in_reset = False
         self.last_progress = self.fabric.now()
