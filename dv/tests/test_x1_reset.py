@@ -75,3 +75,37 @@ async def reset_with_snoops_outstanding(dut):
     await env.wait_all()
     await env.fabric.wait_for(lambda: all(cpu.idle() for cpu in cpus), 20000, "CPU programs")
     await env.finish()
+
+
+@cocotb.parametrize(seed=[301, 307, 315])
+@cocotb.test(timeout_time=LIMIT_US * 2, timeout_unit="us")
+async def random_resets(dut, seed):
+    rng = random.Random(seed)
+    env = X1Env(dut, seed=seed, backpressure=rng.choice((0, 0.3)), gaps=rng.choice((0, 0.3)))
+    await env.start()
+    cpus = [env.add_cpu(agent) for agent in (5, 6)]
+    shared = [0x50_0000 + 64 * line for line in range(4)]
+    env.shared_lines = set(shared)
+
+    # Resets from one to seven cycles long at random points, CPUs on shared lines throughout
+    for number in range(3):
+        for _ in range(40):
+            draw = rng.random()
+            if draw < 0.4:
+                awid = rng.randrange(8)
+                shape = random_burst(rng, 0x20_0000 + 0x2000 * awid, 0x2000)
+                env.write(awid=awid, strobes=random_strobes(rng, shape["length"]), **shape)
+            elif draw < 0.55:
+                env.write(awid=rng.randrange(8), addr=rng.choice(shared), length=1)
+            elif draw < 0.65:
+                rng.choice(cpus).write(rng.choice(shared) + 32, env.random_bytes(16))
+            else:
+                env.read(arid=rng.randrange(8), **random_burst(rng, 0x40_0000, 0x4000))
+        await ClockCycles(dut.clk, rng.randrange(5, 400))
+        await env.reset(cycles=rng.randrange(1, 8), link_up=False)
+        if rng.random() < 0.5:
+            await first_cycle_access(env, 0x60_0000 + 0x1000 * number)
+    await env.wait_all()
+    env.check_memory()
+    await env.fabric.wait_for(lambda: all(cpu.idle() for cpu in cpus), 30000, "CPU programs")
+    await env.finish()
