@@ -155,7 +155,7 @@ module ckb_wr_btable
             last_q[s] <= last_q[s] || evt_i.last;
           end
           if ((evt_hit && evt_i.err) || (end_hit && !line_end_i.written) || end_mw ||
-              ((wack_hit || wack_mw) && wack_err_i) || (force_i && (wacks_q[s] != '0)) ||
+              ((wack_hit || wack_mw) && wack_err_i) || (force_i && ((wacks_q[s] != '0) || (end_hit && line_end_i.written))) ||
               force_mw) begin
             err_q[s] <= 1'b1;
           end

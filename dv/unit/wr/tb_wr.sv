@@ -51,6 +51,7 @@ module tb_wr;
   int stall_grants;  // the home sends no grant from the flush on for this long
   int linkdown_at;  // cycle the link drops, or 0
   int linkdown_len;
+  int linkdown_more;  // further drops after the first
   int slow_grant_at;  // get-ownership number whose grant is held back, or -1
   int slow_wack_at;
   int tick_period;
@@ -1002,6 +1003,10 @@ module tb_wr;
       if (link_down && (int'(now) == link_down_until)) begin
         link_down = 1'b0;
         link_up <= 1'b1;
+        if (linkdown_more > 0) begin
+          linkdown_more--;
+          linkdown_at = now + $urandom_range(200, 900);
+        end
         rel_credit = rel_pool;
         dat_credit = dat_pool;
       end
@@ -1113,6 +1118,7 @@ module tb_wr;
     stall_grants = 0;
     linkdown_at = 0;
     linkdown_len = 0;
+    linkdown_more = 0;
     slow_grant_at = -1;
     slow_wack_at = -1;
     tick_period = 0;
@@ -1221,6 +1227,7 @@ module tb_wr;
       "linkdown": begin
         linkdown_at = 2500;
         linkdown_len = 60;
+        linkdown_more = 5;
         snoop_pct = 20;
         num_bursts = 800;
         allowed_faults = (1 << FC_LINK_LOST);
