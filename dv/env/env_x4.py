@@ -226,7 +226,33 @@ class X4Env(x1.X1Env):
             self._program_injection_port(port, channel)
 
     async def reset(self, cycles=6, link_up=True):
-        raise NotImplementedError("reset in mid-traffic is not covered on the four-port build")
+        """Reset the bridge in mid-traffic; every burst accepted before it goes unanswered."""
+        self.dut.rst_n.value = 0
+        self.in_reset = True
+        self._drive_injection_idle()
+        for side in self.ports:
+            for handle in side.aw_order:
+                handle.lost = True
+            for handles in list(side.b_expect.values()) + list(side.r_expect.values()):
+                for handle in handles:
+                    handle.lost = True
+                    handle.done.set()
+            for handle in side.ar_order:
+                handle.lost = True
+                handle.done.set()
+            # The channel drivers keep their queues through a reset, so empty them here.
+            for channel in side.channels():
+                channel.clear()
+        self.checkers.reset(self.fabric.now())
+        self._clear_traffic()
+        self.model.reset()
+        self.error_domains = set()
+        await ClockCycles(self.dut.clk, cycles)
+        self.dut.rst_n.value = 1
+        self.in_reset = False
+        self.last_progress = self.fabric.now()
+        if link_up:
+            await self.fabric.link_up(timeout_cycles=500)
 
     # REGISTERS
     async def set_dmode(self, mode, apply=True, port=0):
