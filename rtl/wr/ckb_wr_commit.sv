@@ -121,7 +121,9 @@ module ckb_wr_commit
   logic [TrkIdxW-1:0] pick_idx;
   commit_op_t pick_op;
 
-  assign pick_allowed = !(a_q.valid && !a_phase_q) && !rd_claim_i && link_up_i && !link_lost_i;
+  // Without the link only silent ends can be picked (no credits), and they must go on, so that
+  // every burst is answered while the link stays down.
+  assign pick_allowed = !(a_q.valid && !a_phase_q) && !rd_claim_i && !link_lost_i;
   assign eligible = ((rdy_write_i & {NumTrk{can_write}}) |
       ((rdy_rel_i | rdy_retry_i) & {NumTrk{can_rel}}) | rdy_silent_i) & ~hold_i;
   assign eligible_urgent = eligible & urgent_i;

@@ -293,6 +293,7 @@ module tb_wr;
       logic [LineAddrW-1:0] line;
       burst_t binfo;
       if (flushing) break;
+      while (link_down && (linkdown_len > 1000)) @(posedge clk);
       if (reset_req) begin
         gen_parked = 1'b1;
         wait (!reset_req);
@@ -1001,6 +1002,19 @@ module tb_wr;
         home_link_down();
       end
       if (link_down && (int'(now) == link_down_until)) begin
+        // a long loss of the link answers every burst that was open, without the link
+        if (linkdown_len > 1000) begin
+          for (int i = 0; i < 64; i++) begin
+            if (b_expect[i].size() != 0) begin
+              fail($sformatf(
+                   "ID %0d has %0d bursts open after %0d cycles without the link",
+                   i,
+                   b_expect[i].size(),
+                   linkdown_len
+                   ));
+            end
+          end
+        end
         link_down = 1'b0;
         link_up <= 1'b1;
         if (linkdown_more > 0) begin
@@ -1228,6 +1242,14 @@ module tb_wr;
         linkdown_at = 2500;
         linkdown_len = 60;
         linkdown_more = 5;
+        snoop_pct = 20;
+        num_bursts = 800;
+        allowed_faults = (1 << FC_LINK_LOST);
+        required_faults = allowed_faults;
+      end
+      "linklong": begin
+        linkdown_at = 2500;
+        linkdown_len = 3000;
         snoop_pct = 20;
         num_bursts = 800;
         allowed_faults = (1 << FC_LINK_LOST);
