@@ -999,6 +999,8 @@ module tb_wr;
         link_down = 1'b1;
         link_up <= 1'b0;
         link_down_until = now + linkdown_len;
+        // the fatal fault of a lost link starts a flush, so lines still arriving are dropped
+        if (linkdown_len > 1000) flush <= 1'b1;
         home_link_down();
       end
       if (link_down && (int'(now) == link_down_until)) begin
@@ -1017,6 +1019,7 @@ module tb_wr;
         end
         link_down = 1'b0;
         link_up <= 1'b1;
+        if (linkdown_len > 1000) flush <= 1'b0;
         if (linkdown_more > 0) begin
           linkdown_more--;
           linkdown_at = now + $urandom_range(200, 900);
