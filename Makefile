@@ -44,13 +44,24 @@ test:
 	@python3 dv/scripts/summary.py $(BUILD)/test $(addprefix unit_,$(UNITS)) python_models \
 	  register_header $(addprefix top_x1_,$(patsubst test_x1_%,%,$(X1_MODULES)))
 
-test-unit: $(addprefix unit-,$(UNITS))
+# A unit whose folder lists tests in tests.txt runs each of them; the others run their default test.
+unit_tests = $(if $(wildcard dv/unit/$(1)/tests.txt),$(shell cat dv/unit/$(1)/tests.txt),main)
+unit_runs = $(foreach test,$(call unit_tests,$(1)),unitrun-$(1)@$(test))
 
-unit-%:
+test-unit: $(foreach unit,$(UNITS),$(call unit_runs,$(unit)))
+
+.SECONDEXPANSION:
+unit-%: $$(call unit_runs,$$*)
+	@true
+
+unitrun-%:
 	@mkdir -p $(BUILD)/test
-	@$(call sim_unit,dv/unit/$*/files.f,tb_$*,$(SEED),$(BUILD)/test/unit_$*.log,ckb_$*) && \
-	  echo "PASS unit_$*" > $(BUILD)/test/unit_$*.result || \
-	  { tail -30 $(BUILD)/test/unit_$*.log; echo "FAIL unit_$*" > $(BUILD)/test/unit_$*.result; }
+	$(eval unit := $(firstword $(subst @, ,$*)))
+	$(eval test := $(lastword $(subst @, ,$*)))
+	@$(call sim_unit,dv/unit/$(unit)/files.f,tb_$(unit),$(SEED),$(BUILD)/test/unit_$(unit).$(test).log,ckb_$(unit),+test=$(test)) && \
+	  echo "PASS unit_$(unit).$(test)" > $(BUILD)/test/unit_$(unit).$(test).result || \
+	  { tail -30 $(BUILD)/test/unit_$(unit).$(test).log; \
+	    echo "FAIL unit_$(unit).$(test)" > $(BUILD)/test/unit_$(unit).$(test).result; }
 
 compile-unit-%:
 	@mkdir -p $(BUILD)/compile
