@@ -58,8 +58,8 @@ module ckb_ram_1r1w #(
   end
 
   `include "ckb_assert.svh"
-  `CKB_ASSERT(a_wr_addr_range, wr_en_i |-> (wr_addr_i < AddrW'(Depth)))
-  `CKB_ASSERT(a_rd_addr_range, rd_en_i |-> (rd_addr_i < AddrW'(Depth)))
+  `CKB_ASSERT(a_wr_addr_range, wr_en_i |-> (int'(wr_addr_i) < Depth))
+  `CKB_ASSERT(a_rd_addr_range, rd_en_i |-> (int'(rd_addr_i) < Depth))
   `CKB_ASSERT(a_depth_fits, !UseMacro || (Depth <= MacroDepth))
 
 endmodule
