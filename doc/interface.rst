@@ -326,7 +326,8 @@ Each port has one domain mode, set through its shadow registers.
      - none
      - nothing, lines commit as soon as they are owned
 
-Each domain has an 8-bit sequence number that advances by one per written line. A line in relaxed
+Each domain has an 8-bit sequence number that advances by one per write-line sent, so the numbers
+on the fabric are consecutive per domain. A line merged into another takes no number. A line in relaxed
 mode still carries its per-ID domain number and sequence number, with ``ordered`` clear. There are at
 most 64 domains. A change of a port's mode takes effect only after that port is quiet, so no chain
 spans two modes.
@@ -373,7 +374,10 @@ is made in the commit stage, so no later line of the domain slips out first. A f
 failed until software writes 1 to its bit of ``DOM_FAILED``. It is not cleared by the failed burst's
 B handshake, because the master may already have issued later writes that it cannot withdraw. While a
 domain is failed, each of its lines ends without being written (with a release if it was owned) and
-its burst is answered SLVERR. Lines committed before the failure stay. A write-ack with error status
+its burst is answered SLVERR. Lines committed before the failure stay. A failure covers the failing
+line and every younger line of its domain, while older lines of the domain are still written.
+Software should clear a failed domain only after every open burst of that domain has had its B
+response, because a burst still open at the clear may be partly written. A write-ack with error status
 cannot hold back lines that have already left the bridge.
 
 Read path
@@ -840,7 +844,8 @@ Flush and safe state
 
 A fatal fault or ``CMD.flush`` starts a flush:
 
-1. Every port stops accepting AW and AR. W data of accepted bursts is still taken.
+1. Every port stops accepting AW and AR. W data of accepted bursts is still taken, and its lines end
+   SLVERR without taking a tracker. Lines already in the commit pipeline are still written.
 2. Trackers that have not committed end without writing. Owned lines are released, outstanding
    get-ownerships are released once granted, and lines not yet requested are dropped. Committed lines
    wait for their write-ack and read trackers wait for their data. Releases and write-lines waiting
@@ -868,7 +873,8 @@ H8. Only a reset then leaves the safe state.
 
 If the fabric's acknowledge falls while trackers are busy, every tracker ends at once without sending
 releases or write-lines, because the home clears the bridge's ownership under H8 and no credit would
-come back. Their bursts and read pieces are answered SLVERR. This is a fatal link fault with a forced
+come back. Their bursts and read pieces are answered SLVERR, the ordered domains of those lines are
+marked failed, and write-acks still outstanding are ended with SLVERR. This is a fatal link fault with a forced
 end.
 
 Reset of one side
