@@ -1,7 +1,6 @@
 include tools/synth.mk
 
-SYN_TOP ?= ckb_iob_x1
-SYN_FILES ?= rtl/ckb_iob_x1.f
+SYN_VARIANTS ?= x1 x4
 SYN_SDC ?= syn/ckb_iob.sdc
 SYN_OUT ?= build/syn
 
@@ -25,30 +24,31 @@ SYN_LEFS = $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef \
   $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 SYN_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-SYN_NETLIST = $(SYN_OUT)/synth/$(SYN_TOP).v
-SYN_SUMMARY = $(SYN_OUT)/summary.txt
-
 .PHONY: synth
 
+synth: $(addprefix synth-,$(SYN_VARIANTS))
+
+# Each variant is synthesized from its own file list into build/syn/VARIANT.
 # The run fails if an input or report is missing, or if any of the three setup
 # figures at the slow corner is negative: the estimate after layout, the
 # netlist with wires by fan-out, and the netlist without wire load. Hold
 # before placement is reported only, because layout repairs hold once the
 # clock tree exists.
-synth:
+synth-%:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	@for file in $(SYN_SLOW_LIBS) $(SYN_FAST_LIBS) $(SYN_MACRO_LIBS) $(SYN_LEFS); do \
+	@for file in rtl/ckb_iob_$*.f $(SYN_SLOW_LIBS) $(SYN_FAST_LIBS) $(SYN_MACRO_LIBS) $(SYN_LEFS); do \
 	  test -f $$file || { echo "synth: missing $$file"; exit 1; }; done
-	@rm -rf $(SYN_OUT)/synth $(SYN_OUT)/sta_slow $(SYN_OUT)/sta_fast $(SYN_SUMMARY)
-	@mkdir -p $(SYN_OUT)/synth
-	$(call synth_netlist,$(SYN_FILES),$(SYN_TOP),$(SYN_SDC),$(SYN_OUT)/synth,$(SYN_SLOW_LIBS),$(SYN_MACRO_LIBS),$(SYN_LEFS),$(SYN_DONT_USE),rst_ni) || \
-	  { tail -20 $(SYN_OUT)/synth/synth.log; exit 1; }
-	$(call sta_netlist,$(SYN_NETLIST),$(SYN_TOP),$(SYN_SDC),$(SYN_OUT)/sta_slow,$(SYN_SLOW_LIBS) $(SYN_MACRO_LIBS)) || \
-	  { tail -20 $(SYN_OUT)/sta_slow/sta.log; exit 1; }
-	$(call sta_netlist,$(SYN_NETLIST),$(SYN_TOP),$(SYN_SDC),$(SYN_OUT)/sta_fast,$(SYN_FAST_LIBS) $(SYN_MACRO_LIBS)) || \
-	  { tail -20 $(SYN_OUT)/sta_fast/sta.log; exit 1; }
-	@python3 syn/summary.py --synth $(SYN_OUT)/synth --slow $(SYN_OUT)/sta_slow \
-	  --fast $(SYN_OUT)/sta_fast \
-	  --estimate "$$($(call synth_estimate,$(SYN_OUT)/synth/synth.log))" > $(SYN_SUMMARY)
-	@cat $(SYN_SUMMARY)
-	@python3 syn/summary.py --verdict $(SYN_SUMMARY)
+	@rm -rf $(SYN_OUT)/$*
+	@mkdir -p $(SYN_OUT)/$*/synth
+	$(call synth_netlist,rtl/ckb_iob_$*.f,ckb_iob_$*,$(SYN_SDC),$(SYN_OUT)/$*/synth,$(SYN_SLOW_LIBS),$(SYN_MACRO_LIBS),$(SYN_LEFS),$(SYN_DONT_USE),rst_ni) || \
+	  { tail -20 $(SYN_OUT)/$*/synth/synth.log; exit 1; }
+	$(call sta_netlist,$(SYN_OUT)/$*/synth/ckb_iob_$*.v,ckb_iob_$*,$(SYN_SDC),$(SYN_OUT)/$*/sta_slow,$(SYN_SLOW_LIBS) $(SYN_MACRO_LIBS)) || \
+	  { tail -20 $(SYN_OUT)/$*/sta_slow/sta.log; exit 1; }
+	$(call sta_netlist,$(SYN_OUT)/$*/synth/ckb_iob_$*.v,ckb_iob_$*,$(SYN_SDC),$(SYN_OUT)/$*/sta_fast,$(SYN_FAST_LIBS) $(SYN_MACRO_LIBS)) || \
+	  { tail -20 $(SYN_OUT)/$*/sta_fast/sta.log; exit 1; }
+	@python3 syn/summary.py --synth $(SYN_OUT)/$*/synth --slow $(SYN_OUT)/$*/sta_slow \
+	  --fast $(SYN_OUT)/$*/sta_fast \
+	  --estimate "$$($(call synth_estimate,$(SYN_OUT)/$*/synth/synth.log))" > $(SYN_OUT)/$*/summary.txt
+	@echo "ckb_iob_$*"
+	@cat $(SYN_OUT)/$*/summary.txt
+	@python3 syn/summary.py --verdict $(SYN_OUT)/$*/summary.txt
