@@ -7,6 +7,7 @@ module tb_ctrl;
 
   // Reset values of the per-port configuration as the register map gives them
   localparam logic [31:0] QosResetWord = 32'h1018_30C1;
+  localparam logic [31:0] QosResetOneWord = 32'h4060_C301;
 
   logic clk;
   logic rst_ni;
@@ -75,6 +76,44 @@ module tb_ctrl;
       .fault_o(fault)
   );
 
+  // One-port variant, for its reset values
+  ckb_state_e state_one;
+  ckb_apply_e apply_status_one;
+  ckb_port_cfg_t [0:0] active_cfg_one;
+  logic accept_en_one;
+  logic link_en_one;
+
+  ckb_ctrl #(
+      .NumPorts(1)
+  ) u_ctrl_one (
+      .clk_i(clk),
+      .rst_ni(rst_ni),
+      .shadow_cfg_i(shadow_cfg[0:0]),
+      .shadow_written_i(1'b0),
+      .shadow_taken_o(),
+      .glb_cfg_i(glb_cfg),
+      .apply_i(1'b0),
+      .flush_i(1'b0),
+      .resume_i(1'b0),
+      .state_o(state_one),
+      .apply_status_o(apply_status_one),
+      .active_cfg_o(active_cfg_one),
+      .accept_en_o(accept_en_one),
+      .safe_o(),
+      .flush_o(),
+      .flush_force_o(),
+      .fe_idle_i(1'b1),
+      .wr_port_idle_i(1'b1),
+      .rd_port_idle_i(1'b1),
+      .wr_flush_done_i(1'b1),
+      .rd_flush_done_i(1'b1),
+      .link_en_o(link_en_one),
+      .link_up_i(link_up),
+      .fatal_i(1'b0),
+      .forced_end_i(1'b0),
+      .fault_o()
+  );
+
   // REGISTER AND FABRIC MODELS
   // The written flags follow the register block: a shadow write sets one, a transfer clears it.
   logic [NumPorts-1:0] write_port;
@@ -107,17 +146,13 @@ module tb_ctrl;
     if (rst_ni && !link_en) link_low_cycles++;
   end
 
-  function automatic ckb_port_cfg_t reset_cfg();
+  function automatic ckb_port_cfg_t reset_cfg(logic [31:0] qos_word = QosResetWord);
     ckb_port_cfg_t cfg;
     cfg = '0;
     cfg.dmode = DMODE_PER_ID;
     {cfg.qos.rd_slot_cap, cfg.qos.wr_slot_cap, cfg.qos.rd_trk_cap, cfg.qos.wr_trk_cap,
      cfg.qos.weight} = {
-      QosResetWord[30:24],
-      QosResetWord[22:16],
-      QosResetWord[15:10],
-      QosResetWord[9:4],
-      QosResetWord[3:0]
+      qos_word[30:24], qos_word[22:16], qos_word[15:10], qos_word[9:4], qos_word[3:0]
     };
     cfg.win[0].en = 1'b1;
     cfg.win[0].size_log2 = 6'd40;
@@ -223,6 +258,11 @@ module tb_ctrl;
     for (int p = 0; p < NumPorts; p++) begin
       expect_true(active_cfg[p] == reset_cfg(), $sformatf("active configuration %0d reset", p));
     end
+    expect_true(
+        state_one == STATE_RUN && apply_status_one == APPLY_IDLE && accept_en_one && link_en_one,
+        "one-port reset outputs");
+    expect_true(active_cfg_one[0] == reset_cfg(QosResetOneWord),
+                "one-port active configuration reset");
   endtask
 
   task automatic apply_idle();
