@@ -829,7 +829,14 @@ controller stops AW and AR acceptance on those ports only. W data of accepted bu
 waits until every burst of those ports has been answered and no line or read piece of theirs is left
 in the engines, copies shadow to active, and reopens them. Other ports keep running. A window change
 with 48 writes in flight completes within 2,000 cycles. A shadow write made during a transfer is not
-lost: it marks the port for the next transfer.
+lost, because it marks the port for the next transfer.
+
+- The ports of a transfer close the cycle after the ``CMD.apply`` write. All of them are copied in the
+  same cycle, at least 4 cycles later and once every one of them is idle, so a transfer applies whole
+  or not at all.
+- An apply while a transfer runs adds the newly written ports to it. An apply with no written port is
+  DONE at once.
+- A flush during a transfer aborts it, and the aborted ports stay marked as written.
 
 The QoS weight and caps act in the port arbiter of the four-port variant. On the one-port variant
 the QOS register is kept and transferred like the others, but the single port may use every tracker
@@ -858,7 +865,8 @@ A fatal fault or ``CMD.flush`` starts a flush:
    parked trackers.
 5. Every affected burst is answered SLVERR unless all its lines were written and acknowledged.
 
-The flush is complete when no tracker but a parked one is busy, no ownership is held and nothing is
+The flush limit is counted from the cycle the bridge enters the flush, and a limit of zero forces the
+end at once. The flush is complete when no tracker but a parked one is busy, no ownership is held and nothing is
 outstanding on the fabric. It completes within 4,000 cycles. The bridge is then in the safe state.
 Ports accept requests again and answer each with SLVERR (every R beat, and one B per write burst after
 its W data) without fabric traffic, and snoops are still answered. Remaining W beats of earlier bursts
@@ -869,7 +877,8 @@ a fatal fault status bit is set, and after a forced end of any kind. A forced en
 end, a dropped inbound header, a faulty outbound header or a lost link, each of which may have lost a
 message that the home waits for. After a flush that saw a forced end the bridge drops its link request
 and brings the link up again, so the home clears the bridge's ownership and outstanding snoops under
-H8. Only a reset then leaves the safe state.
+H8. It waits for the link to go down, holds the request low for 8 cycles and raises it again. Only a
+reset then leaves the safe state.
 
 If the fabric's acknowledge falls while trackers are busy, every tracker ends at once without sending
 releases or write-lines, because the home clears the bridge's ownership under H8 and no credit would
