@@ -18,7 +18,7 @@ run_one() {
   local copy=$out/$id
   rm -rf "$copy"
   mkdir -p "$copy"
-  cp -r Makefile rtl dv tools lint sw "$copy"/
+  cp -r Makefile rtl dv tools lint sw syn "$copy"/
   local current
   current=$(sed -n "${line}p" "$copy/$file" | sed -E 's/^\s+//')
   if [[ $current != "$old" ]]; then
