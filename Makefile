@@ -74,7 +74,7 @@ compile-x1:
 	  { tail -20 $(BUILD)/compile/x1.log; exit 1; }
 
 # MUTANTS
-MUTANT_UNITS ?=
+MUTANT_UNITS ?= fe wr rd fab safety regs ctrl
 mutants:
 	dv/mutants/run.sh $(MUTANT_UNITS)
 
