@@ -35,7 +35,7 @@ module ckb_port_arb
 
   localparam int unsigned TrkCntW = TrkW + 1;
   localparam int unsigned SlotCntW = WrSlotW + 1;
-  localparam int unsigned EndDepth = 4;  // the port's R slice holds two beats
+  localparam int unsigned EndDepth = 4;  // twice the two beats the port's R slice can hold
 
   logic [3:0] weight[NumPorts];
 
