@@ -4,15 +4,17 @@ include tools/tools.mk
 include tools/cocotb.mk
 X1_FILES := dv/tb/x1_sim.f
 include dv/tests/x1.mk
+X4_FILES := dv/tb/x4_sim.f
+include dv/tests/x4.mk
 include syn/synth.mk
 
 BUILD := build
-VARIANTS := x1
+VARIANTS := x1 x4
 UNITS := $(notdir $(wildcard dv/unit/*))
 SEED ?= 1
 JOBS ?= $(shell nproc)
 
-.PHONY: all lint test elab model mutants compile-x1 test-unit test-sw test-py test-top clean
+.PHONY: all lint test elab model mutants compile-x1 compile-x4 test-unit test-sw test-py test-top clean
 
 all: lint test elab
 
@@ -42,7 +44,8 @@ test:
 	@rm -rf $(BUILD)/test
 	@$(MAKE) --no-print-directory -k -j$(JOBS) test-unit test-py test-sw test-top || true
 	@python3 dv/scripts/summary.py $(BUILD)/test $(addprefix unit_,$(UNITS)) python_models \
-	  register_header $(addprefix top_x1_,$(patsubst test_x1_%,%,$(X1_MODULES)))
+	  register_header $(addprefix top_x1_,$(patsubst test_x1_%,%,$(X1_MODULES))) \
+	  $(addprefix top_x4_,$(patsubst test_x4_%,%,$(X4_MODULES)))
 
 # A unit whose folder lists tests in tests.txt runs each of them; the others run their default test.
 unit_tests = $(if $(wildcard dv/unit/$(1)/tests.txt),$(shell cat dv/unit/$(1)/tests.txt),main)
@@ -73,6 +76,11 @@ compile-x1:
 	@$(call sim_compile,$(X1_FILES) $(X1_HARNESS),tb_x1,$(BUILD)/compile/x1.log) || \
 	  { tail -20 $(BUILD)/compile/x1.log; exit 1; }
 
+compile-x4:
+	@mkdir -p $(BUILD)/compile
+	@$(call sim_compile,$(X4_FILES) $(X4_HARNESS),tb_x4,$(BUILD)/compile/x4.log) || \
+	  { tail -20 $(BUILD)/compile/x4.log; exit 1; }
+
 # MUTANTS
 MUTANT_UNITS ?= fe wr rd fab safety regs ctrl
 mutants:
@@ -92,7 +100,7 @@ test-sw:
 	  echo "PASS register_header" > $(BUILD)/test/register_header.result || \
 	  { tail -30 $(BUILD)/test/sw.log; echo "FAIL register_header" > $(BUILD)/test/register_header.result; }
 
-test-top: test-top-x1
+test-top: test-top-x1 test-top-x4
 
 # PROTOCOL MODELS (outside CI)
 model:
