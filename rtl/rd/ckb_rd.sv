@@ -22,7 +22,7 @@ module ckb_rd
     output ckb_resp_e                 r_resp_o [NumPorts],
     output logic      [ NumPorts-1:0] r_last_o,
     output logic      [ NumPorts-1:0] r_upper_o,
-    output logic      [ NumPorts-1:0] r_end_o,    // the beat ends its piece
+    output logic      [ NumPorts-1:0] r_end_o,              // the beat ends its piece
 
     // FABRIC
     output logic                         acq_valid_o,   // read-once
