@@ -842,6 +842,34 @@ The QoS weight and caps act in the port arbiter of the four-port variant. On the
 the QOS register is kept and transferred like the others, but the single port may use every tracker
 and slot.
 
+The port arbiter takes write lines and read pieces from the four ports by weighted round robin. A
+port's weight is the number of entries it may send per turn, and a weight of 0 acts as 1. A port keeps
+its turn only while it has an entry that its caps allow. The entries of one burst keep their order,
+and entries of different ports interleave.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cap
+     - An entry counts from
+     - until
+   * - write trackers
+     - the arbiter sends the write line
+     - the engine resolves it without a tracker, or its tracker ends
+   * - write burst slots
+     - the burst's first line is sent
+     - the B handshake
+   * - read trackers
+     - the arbiter sends the read piece
+     - the piece's last R beat leaves
+   * - read burst slots
+     - the burst's first piece is sent
+     - the RLAST handshake
+
+A cap of 0 stops that kind of traffic on the port. The reset caps are each pool divided by the number
+of ports, so a port whose master holds BREADY or RREADY low cannot stop the others. Caps that sum to
+more than a pool are accepted, but then no longer protect the other ports.
+
 An apply requested during a flush or in the safe state is rejected (``APPLY_REJECTED``) and changes
 nothing. A flush that starts during a transfer aborts it (``APPLY_ABORTED``) and no port's active
 configuration changes.
