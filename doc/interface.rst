@@ -41,7 +41,10 @@ after ``rst_ni`` rises. The APB port runs on the same clock.
      - 40 bit
 
 Both variants share the fabric port, the engines and the safety logic. The four-port variant repeats
-the AXI port signals with prefixes ``s0_`` to ``s3_`` in place of ``s_``.
+the AXI port signals with prefixes ``s0_`` to ``s3_`` in place of ``s_``. Its ports carry 128 data
+bits, 16 strobes, 16 data parity bits, 2 strobe parity bits and 4-bit IDs, and a line takes four
+beats. Its APB, fabric and fault signals are those of the one-port variant. One port alone can carry
+at most 16 bytes per cycle, half of the fabric's rate.
 
 While ``rst_ni`` is low, and until the internal reset is released, every ready, valid and credit
 output is low and no port accepts a transfer. A transfer presented in the first cycle after reset is
