@@ -296,7 +296,8 @@ An AW or AR reports at most one fault, in this order of priority: control parity
 attribute parity, then window miss. In the safe state a window miss is still logged but the burst is
 answered SLVERR.
 
-A port accepts a new AW only while fewer than 64 of its lines wait for W data, and only while the W
+A port accepts at least 4 bursts ahead of their W data and may hold further AWs until W data
+arrives. A port accepts a new AW only while fewer than 64 of its lines wait for W data, and only while the W
 beats still owed by accepted bursts, plus the new burst's length, stay at or below 512. It accepts a
 new AR only while the R beats still owed by accepted read bursts, plus the new one's, stay at or below
 512. These limits bound the time to drain a port.
@@ -380,7 +381,10 @@ domain is failed, each of its lines ends without being written (with a release i
 its burst is answered SLVERR. Lines committed before the failure stay. A failure covers the failing
 line and every younger line of its domain, while older lines of the domain are still written.
 Software should clear a failed domain only after every open burst of that domain has had its B
-response, because a burst still open at the clear may be partly written. A write-ack with error status
+response, because a burst still open at the clear may be partly written. A burst of a failed domain that
+writes no byte (every strobe zero) is answered OKAY, because nothing of it can become visible. A
+write-ack with error status ends its line unwritten and makes its burst SLVERR, but does not mark the
+domain failed, because the lines behind it may already have left. A write-ack with error status
 cannot hold back lines that have already left the bridge.
 
 Read path
@@ -410,6 +414,9 @@ lanes from the line as AXI places them. Read data keeps the parity it arrived wi
    * - address or attribute parity error, or safe state
      - SLVERR
      - zero, correct parity
+
+Each line piece is read from the home with one read-once, so the bytes it returns are one whole state
+of the line at the home, even while writes to that line race the read.
 
 A read that is not performed is answered with every beat of the burst, in order with the other
 bursts of its ID. When a flush ends a read by force, each piece still waiting returns SLVERR with zero
@@ -753,10 +760,16 @@ read.
      - grant or write-ack with error status
      - SLVERR, logged
 
+W parity errors on the beats of a burst that is not performed are still reported (``FC_W_PAR``), and
+the burst keeps its DECERR or SLVERR. The 16-cycle bound holds for every fault code, window misses
+included.
+
 ``FAULT_PROMOTE`` makes any logged class fatal. Each fault sets its sticky status bit. The first fault
 after the status was last all clear is recorded with its code and index (tracker, slot or port). In a
 cycle with several faults every status bit is set and the fault of the lowest-numbered source is
-reported on ``fault_code_o``.
+reported on ``fault_code_o`` first, the others in the following cycles. The sources are numbered in
+this order: per port, its AW, W, AR and B or R egress checks; then the write engine, the read engine,
+the fabric port, the controller, the watchdog and a forced timeout.
 
 Timeouts count in ticks of a free-running prescaler of ``TICK_DIV`` cycles. A grant, write-ack or
 read data still missing after ``TIMEOUT`` ticks is a fatal timeout. The detection time therefore
