@@ -767,7 +767,7 @@ included.
 ``FAULT_PROMOTE`` makes any logged class fatal. Each fault sets its sticky status bit. The first fault
 after the status was last all clear is recorded with its code and index (tracker, slot or port). In a
 cycle with several faults every status bit is set and the fault of the lowest-numbered source is
-reported on ``fault_code_o`` first, the others in the following cycles. The sources are numbered in
+reported on ``fault_code_o``. The others set only their status bits. The sources are numbered in
 this order: per port, its AW, W, AR and B or R egress checks; then the write engine, the read engine,
 the fabric port, the controller, the watchdog and a forced timeout.
 
