@@ -57,7 +57,8 @@ Architecture review
      - A force-ended get-ownership parks its tracker with the line address and a late grant is
        answered with a release. Releases waiting for credits are never force-ended. A dropped
        inbound or faulty outbound header counts as a forced end, and resume is then refused.
-     - planned: fab_flush_parked, fab_inbound_hdr_parity
+     - ``test_x1_fabric_faults`` flush_parks_outstanding_get_ownership,
+       rsp_header_parity_forces_an_end, snp_header_parity_forces_an_end
    * - R5. A flipped byte-mask bit in the write buffer passes the data parity check, gets fresh
        header parity at REQ egress, and merges a wrong byte at the home with B OKAY. The line address
        has the same gap.
@@ -65,7 +66,8 @@ Architecture review
      - Strobe parity is taken at the W pins, each byte lane keeps one parity bit over its data byte
        and mask bit, and DAT out parity is derived from it. Address parity is carried from the AW
        and AR pins to REQ and adjusted by translation.
-     - not yet covered
+     - ``test_x1_inject`` injected_flip_is_reported flips a data bit of a write buffer row and of
+       the AW address. A flipped mask bit is not yet covered
    * - R6. A window change on a port with eight accepted 4 KiB bursts waits for 2,048 W beats, over
        the 2,000-cycle limit. A flush that waits for every accepted burst to be answered depends on
        the masters' pace.
@@ -73,8 +75,8 @@ Architecture review
      - A port takes a new AW only while fewer than 64 of its lines wait for W data. The flush ends
        on the fabric side, and the AXI side finishes afterwards at the masters' pace. The worst case
        under heavy snooping is stated in the interface specification.
-     - ``test_x1_stress`` flow_limits_stop_aw_and_ar. The 2,000-cycle figure with 48 writes in
-       flight is not yet covered
+     - ``test_x1_stress`` flow_limits_stop_aw_and_ar, ``test_x1_config``
+       window_change_with_writes_in_flight
    * - R7. With 16 credits DAT out holds 0.9 flits per cycle only for a credit loop of 18 cycles or
        less. A home that frees data at merge time has a loop near 60 cycles and reaches about a
        quarter of the write target. A 128-bit port cannot pass 50% on one ID.
@@ -88,14 +90,14 @@ Architecture review
        comparisons alias.
      - medium
      - At most 127 write-lines wait for their write-ack, and commit stalls at that count.
-     - not yet covered
+     - an assertion in the write engine. No test reaches the limit yet
    * - R9. On the four-port variant one master that holds BREADY low and keeps sending AW takes all
        96 write burst slots and stops the other ports. RREADY low does the same to read slots and
        reorder-buffer rows.
      - medium
      - Per-port caps on write and read burst slots in the QoS registers. A read line counts against
        its port until its last R beat leaves, and the reset caps add up to no more than each pool.
-     - not yet covered (four-port variant not yet built)
+     - ``test_x4_qos``
    * - R10. An AR with a flipped bit in its ID byte is answered SLVERR on the wrong ID, so another
        burst takes the beats and the real ID never gets an answer. A flipped LEN gives a wrong
        RLAST.
@@ -143,35 +145,37 @@ Second review
      - high
      - The front end hands on a WL_DROP entry for the dropped burst, and that entry fails the
        ordered domain like any line that ends unwritten.
-     - ``test_x1_config`` window_miss. AW address parity with a flag behind it is not yet covered
+     - ``test_x1_review`` aw_parity_drop_fails_the_domain
    * - S2. A failed domain opened again at the failed burst's B handshake, while writes issued
        before the master saw the error were still arriving, so one of them could commit after the
        lost data.
      - high
      - A failed domain stays failed until software clears its bit in DOM_FAILED.
-     - ``test_x1_config`` window_miss, ``test_x1_errors`` w_parity_after_committed_lines
+     - ``test_x1_review`` failed_domain_stays_failed_after_b, ``test_x1_errors``
+       w_parity_after_committed_lines
    * - S3. After a grant or snoop header was dropped for corruption, the flush reached the safe
        state while the home still recorded the bridge as owner, so the line stayed blocked.
      - high
      - After a flush that saw such a forced end, the bridge drops its link request and brings the
        link up again, so H8 clears its ownership and outstanding snoops at the home.
-     - planned: fab_inbound_hdr_parity
+     - ``test_x1_fabric_faults`` forced_end_cycles_the_link
    * - S4. The B of an older burst merged into a newer one waited for the whole newer burst. A
        master that holds the newer burst's W until it sees the older B deadlocks.
      - high
      - The older slot completes as soon as the merged line is resolved, with that line's status.
-     - not yet covered
+     - ``test_x1_review`` merged_burst_b_before_next_burst_w
    * - S5. A window change could take more than 2,000 cycles when a port's accepted bursts carry
        one-byte beats, or when reads are in flight, because the 64-line limit does not bound beats.
      - medium
      - A port accepts AW only while its owed W beats stay at or below 512, and AR only while its
        owed R beats stay at or below 512.
-     - ``test_x1_stress`` flow_limits_stop_aw_and_ar
+     - ``test_x1_stress`` flow_limits_stop_aw_and_ar, ``test_x1_review`` drain_with_one_byte_beats
    * - S6. A flush after the fabric link was lost waited for credits that can never return.
      - high
      - Every tracker ends at once on link loss, sending nothing, and H8 at the home clears what it
        owned.
-     - ``test_x1_fabric`` fabric_link_drop, message model run
+     - ``test_x1_fabric`` fabric_link_drop, ``test_x1_fabric_faults`` link_down_long_flush,
+       message model run
 
 Protocol models
 ---------------
