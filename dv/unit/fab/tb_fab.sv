@@ -202,7 +202,11 @@ module tb_fab;
       if (fab_req_valid || fab_dato_valid || fab_srsp_valid || fab_snp_crd || fab_rsp_crd ||
           fab_dati_crd || fab_link_req)
         fail("output active in reset");
+      if (rsp_valid || snp_valid || dati_valid || obs_wrline.valid || obs_wack.valid)
+        fail("engine or observation output active in reset");
     end else begin
+      // a write-line is observed as its flit is on the REQ pins
+      if (obs_wrline.valid && !fab_req_valid) fail("write-line observed with no flit on REQ");
       if (!link_up && (fab_req_valid || fab_dato_valid || fab_srsp_valid || fab_snp_crd ||
                        fab_rsp_crd || fab_dati_crd))
         fail("valid or credit output while the link is down");
