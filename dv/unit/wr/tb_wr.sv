@@ -33,6 +33,10 @@ module tb_wr;
   int perf_first;
   int perf_last;
   int grant_lat_max;
+  int grant_extra;  // added to every grant, so that merges pile up behind one get-ownership
+  int slow_line_grant;  // added to grants of line 0, the only line that ID 0 writes
+  int slow_line_writes;
+  int last_id0_entry;
   int wack_lat_max;
   int bready_pct;
   int acq_ready_pct;
@@ -350,6 +354,7 @@ module tb_wr;
       end else begin
         line = LineAddrW'($urandom_range(line_pool - 1));
       end
+      if (slow_line_grant != 0) line = (id == 0) ? '0 : LineAddrW'($urandom_range(1, line_pool - 1));
       bursts[burst] = binfo;
       for (int k = 0; k < lines; k++) begin
         ckb_wline_t w;
@@ -401,6 +406,7 @@ module tb_wr;
     end else begin
       if (wline_valid && wline_ready) begin
         wline_valid <= 1'b0;
+        if (wline.id == '0) last_id0_entry = now;
       end
       if ((!wline_valid || wline_ready) && (entry_fifo.size() != 0) && chance(valid_pct)) begin
         wline <= entry_fifo.pop_front();
@@ -619,6 +625,7 @@ module tb_wr;
     end
     writes_seen++;
     if (covered.size() > 1) merged_seen++;
+    if ((slow_line_grant != 0) && (line == 0)) slow_line_writes++;
   endtask
 
   int wack_cover [int][$];  // entries completed by each write-ack, by ack number
@@ -660,7 +667,8 @@ module tb_wr;
           rsp_t r;
           owner[line] = OWN_BRIDGE;
           grant_inflight[line] = 1'b1;
-          r.due = now + $urandom_range(grant_lat_min, grant_lat_max);
+          r.due = now + $urandom_range(grant_lat_min, grant_lat_max) + grant_extra +
+              ((line == 0) ? slow_line_grant : 0);
           if (getown_count++ == slow_grant_at) r.due = now + 400;
           r.flit = '0;
           r.flit.op = OP_GRANT;
@@ -1116,6 +1124,8 @@ module tb_wr;
     perf_first = -1;
     perf_last = 0;
     grant_lat_max = 60;
+    grant_extra = 0;
+    slow_line_grant = 0;
     wack_lat_max = 60;
     bready_pct = 80;
     acq_ready_pct = 90;
@@ -1205,6 +1215,33 @@ module tb_wr;
           lines_max  = 1;
         end
       end
+      "slots": begin
+        // One ID writing one line, one line a burst. Every burst merges into the tracker waiting
+        // for its grant until all burst slots are taken. The next burst then waits for a slot,
+        // and the tracker must still commit once granted, so that the slots are freed.
+        num_bursts = 200;
+        num_ids = 1;
+        line_pool = 1;
+        lines_max = 1;
+        wrap_pct = 0;
+        null_pct = 0;
+        merge_pct = 0;
+        grant_extra = 1500;
+        bready_pct = 100;
+      end
+      "chain": begin
+        // ID 0 writes line 0 alone, whose grant is slow, while ID 1 commits other lines and so
+        // passes head tokens. Every write of ID 0 arrives before the grant, so all of them must
+        // merge into the first tracker of line 0.
+        num_bursts = 120;
+        num_ids = 2;
+        line_pool = 64;
+        lines_max = 1;
+        wrap_pct = 0;
+        null_pct = 0;
+        merge_pct = 0;
+        slow_line_grant = 3000;
+      end
       "retry": begin
         // few retries and many snoops, so the final get-ownership waits for the head
         retry_value = 1;
@@ -1279,6 +1316,16 @@ module tb_wr;
       default: fail($sformatf("unknown test %s", test_name));
     endcase
   endtask
+
+  // CYCLE WATCHDOG
+  // Started at time zero, so a test that hangs while entries are still generated ends as well.
+  initial begin
+    wait (num_bursts != 0);
+    repeat (400 * num_bursts + stall_grants + 40000) @(posedge clk);
+    fail($sformatf("cycle watchdog with %0d of %0d bursts answered", bursts_done, bursts_made));
+    $display("wr %s: 0 passed, 1 failed (%0d errors)", test_name, errors);
+    $finish;
+  end
 
   // MAIN
   initial begin
@@ -1362,6 +1409,14 @@ module tb_wr;
         $display("wr %s: fault code %0d raised %0d times", test_name, c, fault_seen[c]);
     end
     if (port_idle != '1) fail("burst slots still busy at the end");
+    if (slow_line_grant != 0) begin
+      if (last_id0_entry + 200 > grant_sent_at[0])
+        fail($sformatf("last write of ID 0 at %0d, too close to the grant of line 0 at %0d",
+                       last_id0_entry, grant_sent_at[0]));
+      else if (slow_line_writes != 1)
+        fail($sformatf("line 0 written %0d times, expected one write-line for all of ID 0",
+                       slow_line_writes));
+    end
     for (int d = 0; d < NumDom; d++) begin
       if (dom_pend[d].size() != 0)
         fail($sformatf("domain %0d has %0d writes never visible", d, dom_pend[d].size()));
