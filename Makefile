@@ -14,7 +14,7 @@ UNITS := $(notdir $(wildcard dv/unit/*))
 SEED ?= 1
 JOBS ?= $(shell nproc)
 
-.PHONY: all lint test elab model mutants compile-x1 compile-x4 test-unit test-sw test-py test-top clean
+.PHONY: all lint test elab model mutants compile-x1 compile-x4 test-unit test-sw test-py test-top test-top-verilator clean
 
 all: lint test elab
 
@@ -42,10 +42,13 @@ elab-%:
 # TESTS
 test:
 	@rm -rf $(BUILD)/test
-	@$(MAKE) --no-print-directory -k -j$(JOBS) test-unit test-py test-sw test-top || true
+	@mkdir -p $(BUILD)/test/verilator
+	@$(MAKE) --no-print-directory -k -j$(JOBS) test-unit test-py test-sw test-top test-top-verilator || true
 	@python3 dv/scripts/summary.py $(BUILD)/test $(addprefix unit_,$(UNITS)) python_models \
 	  register_header $(addprefix top_x1_,$(patsubst test_x1_%,%,$(X1_MODULES))) \
-	  $(addprefix top_x4_,$(patsubst test_x4_%,%,$(X4_MODULES)))
+	  $(addprefix top_x4_,$(patsubst test_x4_%,%,$(X4_MODULES))) \
+	  $(addprefix verilator/top_x1_,$(patsubst test_x1_%,%,$(X1_MODULES))) \
+	  $(addprefix verilator/top_x4_,$(patsubst test_x4_%,%,$(X4_MODULES)))
 
 # A unit whose folder lists tests in tests.txt runs each of them; the others run their default test.
 unit_tests = $(if $(wildcard dv/unit/$(1)/tests.txt),$(shell cat dv/unit/$(1)/tests.txt),main)
@@ -101,6 +104,11 @@ test-sw:
 	  { tail -30 $(BUILD)/test/sw.log; echo "FAIL register_header" > $(BUILD)/test/register_header.result; }
 
 test-top: test-top-x1 test-top-x4
+
+# The same top-level tests on Verilator, with results kept apart
+test-top-verilator:
+	@$(MAKE) --no-print-directory -k test-top COCOTB_SIM=verilator \
+	  X1_RESULTS=$(BUILD)/test/verilator X4_RESULTS=$(BUILD)/test/verilator
 
 # PROTOCOL MODELS (outside CI)
 model:
