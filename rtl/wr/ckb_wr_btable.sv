@@ -52,6 +52,7 @@ module ckb_wr_btable
   logic [NumSlots-1:0] turn;  // oldest unsent burst of its ID
   logic [NumSlots-1:0] mw_q;  // completes with a line merged into a newer burst
   logic [NumSlots-1:0] head_q, pred_valid_q;
+  logic [NumSlots-1:0] link_sent_q;  // copy of sent_q for the chain updates
   logic [NumSlots-1:0] to_pend_q, to_done_q;
   logic [PortW-1:0] port_q[NumSlots];
   logic [AxiIdW-1:0] id_q[NumSlots];
@@ -122,6 +123,7 @@ module ckb_wr_btable
         err_q[s] <= 1'b0;
         decerr_q[s] <= 1'b0;
         sent_q[s] <= 1'b0;
+        link_sent_q[s] <= 1'b0;
         mw_q[s] <= 1'b0;
         port_q[s] <= '0;
         id_q[s] <= '0;
@@ -138,6 +140,7 @@ module ckb_wr_btable
         if (evt_hit && evt_i.first) begin
           busy_q[s] <= 1'b1;
           sent_q[s] <= 1'b0;
+          link_sent_q[s] <= 1'b0;
           port_q[s] <= evt_i.port;
           id_q[s] <= evt_i.id;
           key_q[s] <= evt_key;
@@ -182,6 +185,7 @@ module ckb_wr_btable
           for (int unsigned p = 0; p < NumPorts; p++) begin
             if (b_sel_load[p] && (b_sel_idx[p] == SlotIdxW'(s))) begin
               sent_q[s] <= 1'b1;
+              link_sent_q[s] <= 1'b1;
             end
           end
         end
@@ -227,6 +231,8 @@ module ckb_wr_btable
   // CHAIN PER ID
   // A burst may load its B once the burst ahead of it in its ID has loaded its own (sent_q), so
   // one ID answers a burst every cycle. Every term comes from a register.
+  // The head and tail updates of all slots read link_sent_q, a copy of sent_q, so that sent_q
+  // drives only the B picks and stays off the wide fan-out.
   // The four-port build waits for the head token itself, a cycle later, to keep the read of
   // the predecessor out of its four B picks. A 128-bit port needs four W beats a line anyway.
   for (genvar s = 0; s < NumSlots; s++) begin : g_turn
@@ -250,7 +256,7 @@ module ckb_wr_btable
       end
     end else begin
       for (int unsigned k = 0; k < NumDom; k++) begin
-        if (key_tail_valid_q[k] && sent_q[key_tail_q[k]]) begin
+        if (key_tail_valid_q[k] && link_sent_q[key_tail_q[k]]) begin
           key_tail_valid_q[k] <= 1'b0;
         end
       end
@@ -263,7 +269,7 @@ module ckb_wr_btable
           head_q[s] <= !evt_tail_live;
           pred_valid_q[s] <= evt_tail_live;
           pred_q[s] <= key_tail_q[evt_key];
-        end else if (pred_valid_q[s] && sent_q[pred_q[s]]) begin
+        end else if (pred_valid_q[s] && link_sent_q[pred_q[s]]) begin
           head_q[s] <= 1'b1;
           pred_valid_q[s] <= 1'b0;
         end
@@ -463,6 +469,7 @@ module ckb_wr_btable
   end
   `CKB_ASSERT(a_first_free, evt_first |-> !busy_q[evt_i.slot])
   `CKB_ASSERT(a_evt_busy, (evt_i.valid && !evt_i.first) |-> busy_q[evt_i.slot])
+  `CKB_ASSERT(a_link_sent_copy, link_sent_q == sent_q)
   `CKB_ASSERT(a_end_busy,
               line_end_i.valid |-> (busy_q[line_end_i.slot] && (open_q[line_end_i.slot] != '0)))
 
