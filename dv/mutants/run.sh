@@ -49,7 +49,14 @@ PY
     echo "$id NOBUILD mutant does not build, row to be removed" > "$out/$id.verdict"
     return
   fi
-  make -C "$copy" --no-print-directory "$target" > "$copy/run.log" 2>&1
+  # A hang is cut off by wall-clock time; that is reported, never counted as a kill
+  timeout "${MUTANT_TIMEOUT:-900}" make -C "$copy" --no-print-directory "$target" \
+    > "$copy/run.log" 2>&1
+  if [[ $? == 124 ]]; then
+    echo "$id ERROR wall-clock time-out, no kill" > "$out/$id.verdict"
+    rm -rf "$copy"/build "$copy"/rtl "$copy"/dv
+    return
+  fi
   local results
   results=$(cat "$copy"/build/test/*.result 2>/dev/null)
   if [[ -z $results ]]; then
