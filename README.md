@@ -69,8 +69,11 @@ step, with their versions, are listed in `tools/README.rst`.
 | Flush under traffic to the safe state, one-port / four-port | 4,000 cycles | 91 / 93 | `make test` (`test_x1_config`, `test_x4_reset`) |
 | Injected single-bit fault to the fault pins, every injection point | 16 cycles | 2 to 4 | `make test` (`test_x1_inject`) |
 | Snoop to snoop-response | 6 cycles | met in every checked case | `make test` (`test_x1_fabric`) |
-| Setup slack at 575 MHz, slow corner, netlist with wires by fan-out, one-port / four-port | 0 ps | SYNTH_X1 / SYNTH_X4 | `make synth` |
-| Cells and area, one-port / four-port | | SYNTH_AREA | `make synth` |
+| Setup slack at 575 MHz, slow corner, netlist with wires by fan-out, one-port / four-port | 0 ps | -6.1 / +62.9 ps | `make synth` |
+| Setup slack, synthesis estimate after layout, one-port / four-port | 0 ps | +213 / +228 ps | `make synth` |
+| Hold slack, fast corner, before placement | 0 ps | -1.5 ps (288 macro data pins) | `make synth` |
+| Cells and area, one-port / four-port | | 218,242 cells, 34,378 um2 / 314,956 cells, 48,930 um2 | `make synth` |
+| Mutants killed (deliberate test bugs) | 30, at most 2 waived | 28, 2 waived as equivalent | `make mutants` |
 | Message model / cycle model, states explored | no error, no deadlock | 1,278,837 / 687,040 | `make model` |
 
 One 128-bit port carries at most 16 bytes per cycle, half of the fabric's rate, so the four-port
@@ -85,8 +88,11 @@ by reasoning or a probe.
 - Full-line write throughput on the four-port variant is 0.879 of 32 bytes per cycle over four
   ports and 0.896 over two, against 0.90 (`test_x4_perf`, listed in `dv/known_failures.txt`). The
   commit pick favours some ports, so the ports finish up to 245 cycles apart.
-- The four-port netlist misses setup by 3.0 ps at one burst-table endpoint with wires estimated by
-  fan-out (`make synth`). The synthesis estimate after layout passes by 229 ps.
+- The one-port netlist misses setup by 6.1 ps at 9 endpoints (commit stage to the failed-domain
+  tags of the ordering tracker) with wires estimated by fan-out (`make synth`). The synthesis
+  estimate after layout passes by 213 ps, and an earlier state of the write engine met by 91.1 ps.
+  The four-port figures come from a run before the last two test-only commits, and its cell count
+  from a run before the last write-engine change.
 - Hold at the fast corner misses by 1.5 ps before placement on the reorder buffer macro's data pins.
   Layout, which inserts hold buffers, has not been run.
 - Layout (`make pnr`), the equivalence check of a netlist against the RTL and gate-level simulation
