@@ -91,8 +91,8 @@ by reasoning or a probe.
 - The one-port netlist misses setup by 6.1 ps at 9 endpoints (commit stage to the failed-domain
   tags of the ordering tracker) with wires estimated by fan-out (`make synth`). The synthesis
   estimate after layout passes by 213 ps, and an earlier state of the write engine met by 91.1 ps.
-  The four-port figures come from a run before the last two test-only commits, and its cell count
-  from a run before the last write-engine change.
+  The four-port cell count and area come from a run before the last write-engine change, which
+  added 96 flops.
 - Hold at the fast corner misses by 1.5 ps before placement on the reorder buffer macro's data pins.
   Layout, which inserts hold buffers, has not been run.
 - Layout (`make pnr`), the equivalence check of a netlist against the RTL and gate-level simulation
