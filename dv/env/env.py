@@ -203,6 +203,8 @@ class ReadHandle:
 
 # ENVIRONMENT
 class X1Env:
+    data_bytes = DATA_BYTES
+
     def __init__(self, dut, seed=1, round_trip=60, credit_loop=60, backpressure=0.3, gaps=0.2,
                  home_options=None, checker_options=None, fabric_options=None):
         self.dut = dut
@@ -521,7 +523,7 @@ class X1Env:
 
     def make_wdata(self, addr, length, size, burst, data=None, strobes=None):
         """Beats for a burst: data is the byte stream in beat order, strobes masks each beat."""
-        beats = bm.burst_beats(addr, length, size, burst, DATA_BYTES)
+        beats = bm.burst_beats(addr, length, size, burst, self.data_bytes)
         wdata = []
         stream = iter(data) if data is not None else None
         for beat in beats:
@@ -534,7 +536,7 @@ class X1Env:
             if strobes is not None:
                 strobe &= strobes[beat.index]
             # Lanes outside the beat carry noise, which the bridge must ignore.
-            for lane in range(DATA_BYTES):
+            for lane in range(self.data_bytes):
                 if not beat.low <= lane <= beat.high:
                     value |= self.rng.getrandbits(8) << (8 * lane)
             wdata.append((value, strobe))

@@ -96,6 +96,8 @@ class PortSide:
 class X4Env(x1.X1Env):
     """Four 128-bit ports over one home; the one-port environment's checks, per port."""
 
+    data_bytes = DATA_BYTES
+
     def __init__(self, dut, seed=1, round_trip=60, credit_loop=60, backpressure=0.3, gaps=0.2,
                  home_options=None, checker_options=None, fabric_options=None):
         self.dut = dut
@@ -295,26 +297,6 @@ class X4Env(x1.X1Env):
         return True
 
     # STIMULUS
-    def make_wdata(self, addr, length, size, burst, data=None, strobes=None):
-        beats = bm.burst_beats(addr, length, size, burst, DATA_BYTES)
-        wdata = []
-        stream = iter(data) if data is not None else None
-        for beat in beats:
-            value = 0
-            strobe = 0
-            for lane in beat.lanes():
-                byte = next(stream) if stream is not None else self.rng.getrandbits(8)
-                value |= byte << (8 * lane)
-                strobe |= 1 << lane
-            if strobes is not None:
-                strobe &= strobes[beat.index]
-            # Lanes outside the beat carry noise, which the bridge must ignore.
-            for lane in range(DATA_BYTES):
-                if not beat.low <= lane <= beat.high:
-                    value |= self.rng.getrandbits(8) << (8 * lane)
-            wdata.append((value, strobe))
-        return wdata
-
     def write(self, awid, addr, length=1, size=4, burst=bm.INCR, data=None, strobes=None,
               wdata=None, aw_addr_par=(), aw_ctl_par=(), w_par_beat=None, port=0):
         side = self.ports[port]
