@@ -142,6 +142,7 @@ class HomeModel:
         self.deferred = []  # (cycle, agent, channel, msg) held back by delay_next
         self.swap_armed = set()
         self.swap_held = {}  # agent -> write-ack waiting to follow the next one
+        self.ack_hold = {}  # agent -> write-acks kept back by hold_write_acks, in order
         self.trace = False
 
     # MEMORY
@@ -188,6 +189,7 @@ class HomeModel:
             or any(port.inbound[name] for name in port.inbound)
             or any(entry[1] == agent for entry in self.deferred)
             or any(port.outbox[name] for name in port.outbox)
+            or bool(self.ack_hold.get(agent))
         )
 
     # ERROR INJECTION
@@ -200,6 +202,25 @@ class HomeModel:
     def swap_next_acks(self, agent=BRIDGE):
         """Break H9 once: the next write-ack to agent is sent after the one that follows it."""
         self.swap_armed.add(agent)
+
+    def hold_write_acks(self, agent=BRIDGE):
+        """Keep every later write-ack to agent back, in application order, until released."""
+        self.ack_hold.setdefault(agent, [])
+
+    def release_write_acks(self, agent=BRIDGE, count=None, keep_holding=False):
+        """Send the first count held write-acks (all if None) and stop holding unless told."""
+        held = self.ack_hold.get(agent, [])
+        count = len(held) if count is None else count
+        for ack in held[:count]:
+            self._respond(agent, "rsp", ack)
+        del held[:count]
+        if not keep_holding:
+            self.ack_hold.pop(agent, None)
+            for ack in held:
+                self._respond(agent, "rsp", ack)
+
+    def held_write_acks(self, agent=BRIDGE):
+        return len(self.ack_hold.get(agent, ()))
 
     def inject_message(self, agent, channel, msg):
         """Send a message the protocol does not ask for, such as a grant to an idle tracker."""
@@ -291,6 +312,8 @@ class HomeModel:
             port.credit_due[pool].clear()
         self.deferred = [entry for entry in self.deferred if entry[1] != agent]
         self.swap_held.pop(agent, None)
+        if agent in self.ack_hold:
+            self.ack_hold[agent] = []
 
         # Outstanding snoops count as RETURNED
         for tag, addr in list(port.snoops.items()):
@@ -427,7 +450,9 @@ class HomeModel:
         for callback in self.on_write:
             callback(record)
         ack = Msg(OP_WR_ACK, txn=msg.txn, addr=addr, domain=msg.domain, seq=msg.seq, err=status != "applied")
-        if agent in self.swap_armed:
+        if agent in self.ack_hold:
+            self.ack_hold[agent].append(ack)
+        elif agent in self.swap_armed:
             self.swap_armed.discard(agent)
             self.swap_held[agent] = ack
         else:

@@ -380,3 +380,25 @@ def test_returned_after_the_owner_wrote_the_line_is_an_error():
     home.send(BRIDGE, Msg(OP_SNP_RSP, txn=snoop.txn, addr=LINE_A, pending=False), now + 1)
     run(home, [bridge, cpu], now, 100)
     assert any("RETURNED" in error for error in home.errors)
+
+
+def test_held_write_acks_leave_in_order_when_released():
+    home = HomeModel()
+    bridge = Bridge(home)
+    for number, line in enumerate((LINE_A, LINE_B)):
+        bridge.get_own(line, txn=number + 1)
+    now = run(home, [bridge], 0, 61)
+    home.hold_write_acks()
+    bridge.now = now
+    bridge.write_line(LINE_A, pattern(0x11), slot=7, seq=1)
+    bridge.write_line(LINE_B, pattern(0x22), slot=8, seq=2)
+    now = run(home, [bridge], now, 200)
+    assert not bridge.got(OP_WR_ACK)
+    assert home.held_write_acks() == 2 and not home.idle()
+    home.release_write_acks(count=1, keep_holding=True)
+    now = run(home, [bridge], now, 100)
+    assert [msg.txn for _, msg in bridge.got(OP_WR_ACK)] == [7]
+    home.release_write_acks()
+    run(home, [bridge], now, 100)
+    assert [msg.txn for _, msg in bridge.got(OP_WR_ACK)] == [7, 8]
+    assert home.idle() and not home.errors
