@@ -350,6 +350,64 @@ async def p6_four_writes_of_one_line_on_two_trackers(dut):
     await env.finish()
 
 
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def p4_snoop_while_the_only_free_tracker_is_reused(dut):
+    """47 trackers wait on slow grants; the last one is freed and reused while a snoop for its old line runs."""
+    env = X1Env(dut, seed=311, round_trip=20, credit_loop=20, backpressure=0, gaps=0,
+                home_options=dict(req_credits=64))
+    await env.start()
+    flits = FlitLog(env.fabric)
+    cpu = env.add_cpu(8)
+    held = [0x6C_0000 + 0x40 * number for number in range(47)]
+    for number, line in enumerate(held):
+        env.home.delay_next(OP_GRANT, line, 2500)
+        env.write(awid=10 + number, addr=line, length=2)
+    await watched(env, lambda: len([1 for _, m in flits.messages("req", OP_GET_OWN) if m.line in held]) == 47,
+                  1000, "47 trackers requesting")
+    lines = [0x6D_0000 + 0x1000 * number for number in range(10)]
+    lag = None
+    env.home.delay_next(OP_GRANT, lines[0], 40)
+    env.write(awid=3, addr=lines[0], length=2, strobes=[FULL, 0x0FFFFFFF])
+    for number, delay in enumerate([None] + list(range(8))):
+        line = lines[number]
+        await watched(env, lambda line=line: grant_issued(env.home, line), 500, "the grant")
+        at_pins = env.fabric.now() + 40 + env.home.from_latency
+
+        # The next line waits for the one free tracker, which this line frees at its commit
+        env.home.delay_next(OP_GRANT, lines[number + 1], 40)
+        env.write(awid=3, addr=lines[number + 1], length=2, strobes=[FULL, 0x0FFFFFFF])
+        if delay is not None:
+            await until_cycle(env, at_pins + lag + delay - env.home.to_latency - env.home.snoop_latency - 1)
+            cpu.write(line + 60, bytes([0xe0 | number]) * 4)
+        await watched(env, lambda line=line: cycles_of(flits, "req", OP_WR_LINE, line), 500, "the write-line")
+        if delay is None:
+            lag = cycles_of(flits, "req", OP_WR_LINE, line)[0] - cycles_of(flits, "rsp", OP_GRANT, line)[0]
+    await env.fabric.wait_for(lambda: len(env.b_cycles) >= len(lines) - 1, 2000, "the chain of one tracker")
+    await cpus_idle(env, [cpu], 3000)
+
+    trackers = [next((msg.txn for _, msg in flits.messages("req", OP_GET_OWN, line)), None) for line in lines]
+    env.log.info("trackers of the chain %s, commit %s cycles after the grant", trackers, lag)
+    if len(set(trackers[:-1])) != 1:
+        env.error(f"the chain used trackers {trackers[:-1]}, one reused tracker wanted")
+    for line in lines[1:-1]:
+        for cycle, pending in answers(flits, line):
+            if not pending:
+                env.error(f"snoop on {line:#x} at cycle {cycle} answered RETURNED after its write-line")
+    extra = [(hex(msg.line), cycle) for cycle, msg in flits.messages("req", OP_RELEASE)]
+    extra += [(hex(line), "second get-ownership") for line in lines if len(flits.messages("req", OP_GET_OWN, line)) > 1]
+    if extra:
+        env.error(f"a snoop acted on the reused tracker: {extra[:6]}")
+    early = [msg for _, msg in flits.messages("rsp", OP_GRANT) if msg.line in held]
+    if early:
+        env.error(f"{len(early)} held grants arrived before the chain ended")
+    await env.wait_all(timeout_cycles=6000)
+    await drain_cpus(env, [cpu], lines)
+    for number in range(1, 9):
+        check_bytes(env, lines[number], 60, bytes([0xe0 | number]) * 4, f"line {number} CPU store")
+    env.check_memory()
+    await env.finish()
+
+
 # SNOOPS AROUND A COMMIT
 @cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
 async def snoop_just_after_write_line_left(dut):
@@ -482,11 +540,9 @@ MID_BURST = ["w_data", "w_strobe", "w_last", "write_buffer", "grant_error", "flu
              "write_ack_error", "dat_out_data"]
 
 
-@cocotb.parametrize(kind=MID_BURST)
-@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
-async def mid_burst_fault_then_flag(dut, kind):
+async def fault_then_flag(dut, kind):
     """Lines 0 and 1 of a four-line burst are written; a fault hits line 2; the flag behind must wait."""
-    env = X1Env(dut, seed=310 + MID_BURST.index(kind), backpressure=0, gaps=0)
+    env = X1Env(dut, seed=320 + MID_BURST.index(kind), backpressure=0, gaps=0)
     await env.start()
     awid = 12
     base = 0x6A_0000
@@ -501,6 +557,9 @@ async def mid_burst_fault_then_flag(dut, kind):
         env.home.fail_next(OP_GRANT, lines[2])
     if kind == "write_ack_error":
         env.home.fail_next(OP_WR_ACK, lines[2])
+    if kind == "dat_out_data":
+        # The refused write-line matches no AXI write, so its sequence number is not counted
+        env.checkers.strict_seq = False
     data = env.write(awid=awid, addr=base, length=8, w_hold_after=4, **extra)
     await watched(env, lambda: len(env.home.log) >= 2, 2000, "lines 0 and 1 at the home")
 
@@ -541,7 +600,6 @@ async def mid_burst_fault_then_flag(dut, kind):
 
     # A flipped data bit reaches the home, which refuses the write-line, so no AXI write matches it
     if kind == "dat_out_data":
-        env.checkers.strict_seq = False
         env.checkers.unmatched = [entry for entry in env.checkers.unmatched if entry[0].status != "poisoned"]
 
     check_lines_visible(env, data, 2, f"{kind}: lines written before the fault")
@@ -556,3 +614,48 @@ async def mid_burst_fault_then_flag(dut, kind):
         await env.finish(check_status=kind == "flush")
         return
     await env.finish()
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def w_data_parity_in_mid_burst_then_flag(dut):
+    await fault_then_flag(dut, "w_data")
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def w_strobe_parity_in_mid_burst_then_flag(dut):
+    await fault_then_flag(dut, "w_strobe")
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def w_last_parity_in_mid_burst_then_flag(dut):
+    await fault_then_flag(dut, "w_last")
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def write_buffer_parity_in_mid_burst_then_flag(dut):
+    await fault_then_flag(dut, "write_buffer")
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def grant_error_in_mid_burst_then_flag(dut):
+    await fault_then_flag(dut, "grant_error")
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def flush_in_mid_burst_then_flag(dut):
+    await fault_then_flag(dut, "flush")
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def fatal_fault_in_mid_burst_then_flag(dut):
+    await fault_then_flag(dut, "fatal_fault")
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def write_ack_error_in_mid_burst_then_flag(dut):
+    await fault_then_flag(dut, "write_ack_error")
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def dat_out_data_parity_in_mid_burst_then_flag(dut):
+    await fault_then_flag(dut, "dat_out_data")
