@@ -991,3 +991,103 @@ class X1Env:
         folder = os.environ.get("CKB_TB_OUT")
         if folder:
             coverage_db.export_to_yaml(filename=os.path.join(folder, "coverage.yml"))
+
+
+# PARITY SWEEPS
+class Handshakes:
+    """Cycles of the AW, W and AR handshakes on the pins."""
+
+    def __init__(self, env):
+        self.env = env
+        self.cycles = {"aw": [], "w": [], "ar": []}
+
+    async def run(self):
+        dut = self.env.dut
+        pairs = {"aw": (dut.s_axi_awvalid, dut.s_axi_awready), "w": (dut.s_axi_wvalid, dut.s_axi_wready),
+                 "ar": (dut.s_axi_arvalid, dut.s_axi_arready)}
+        while True:
+            await RisingEdge(dut.clk)
+            if str(dut.rst_n.value) != "1":
+                continue
+            now = self.env.fabric.now()
+            for name, (valid, ready) in pairs.items():
+                if str(valid.value) == "1" and str(ready.value) == "1":
+                    self.cycles[name].append(now)
+
+
+def probe_snoop(home, addr, agent=0):
+    """A snoop-invalidate from the home for a line the bridge does not hold, answered PENDING."""
+    from dv.model.flit import OP_SNP_INV, Msg, line_of
+
+    port = home.ports[agent]
+    tag = port.free_tags.popleft()
+    port.snoops[tag] = line_of(addr)
+    home.line_state(addr)
+    port.outbox["snp"].append((home.now, Msg(OP_SNP_INV, txn=tag, addr=line_of(addr))))
+
+
+async def wait_fault_event(env, code, since, cycles, first=0):
+    """Cycle of the first fault event with code at or after since, or None; events before first are skipped."""
+    for _ in range(cycles):
+        for cycle, seen in env.fault_events[first:]:
+            if cycle >= since and seen == code:
+                return cycle
+        first = max(first, len(env.fault_events) - 8)
+        await RisingEdge(env.dut.clk)
+    return None
+
+
+def forget_refused_write_lines(env):
+    """Write-lines the home refused for bad data parity carry flipped bytes that match no AXI write."""
+    env.checkers.unmatched = [entry for entry in env.checkers.unmatched if entry[0].status != "poisoned"]
+
+
+class SweepTraffic:
+    """One transaction per injected flip, each on its own line; its outcome is left open."""
+
+    def __init__(self, env):
+        self.env = env
+        self.number = 0
+
+    def next_line(self):
+        self.number += 1
+        return 0x80_0000 + 0x40 * self.number
+
+    def write(self):
+        handle = self.env.write(awid=self.number % ID_COUNT, addr=self.next_line(), length=2)
+        handle.expect.resp = {bm.OKAY, bm.SLVERR}
+        handle.expect.lines = []
+        return handle
+
+    def read(self):
+        handle = self.env.read(arid=self.number % ID_COUNT, addr=self.next_line(), length=2, check_data=False)
+        handle.allowed_resp = {bm.OKAY, bm.SLVERR}
+        handle.bad_parity_ok = True
+        return handle
+
+    def snoop(self):
+        probe_snoop(self.env.home, self.next_line())
+
+    def start(self, kind):
+        return {"write": self.write, "read": self.read, "snoop": self.snoop}[kind]()
+
+
+def sweep_env(dut, seed):
+    """A bridge with a short home round trip, every fault code allowed and the write checkers relaxed
+    only in what a flipped flit can change (stale write-lines, gaps in sequence numbers)."""
+    env = X1Env(dut, seed=seed, round_trip=4, credit_loop=8, backpressure=0, gaps=0,
+                home_options=dict(req_credits=64))
+    env.allowed_faults = set(range(1, 28))
+    env.flit_cycles = {channel: [] for channel in FLIT_VALIDS}
+    env.checkers.allow_stale = True
+    env.checkers.strict_seq = False
+    return env
+
+
+async def fresh_bridge(env, relaxed=False):
+    """Reset after a fatal flip; the fault log starts again."""
+    await env.reset(cycles=3)
+    env.status_base = len(env.expected_faults)
+    env.fatal_expected = False
+    if relaxed:
+        await env.set_dmode(bm.DMODE_RELAXED)
