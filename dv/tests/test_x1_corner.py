@@ -1,7 +1,7 @@
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from dv.env.env import X1Env
+from dv.env.env import X1Env, forget_refused_write_lines
 from dv.env.fabric import FlitLog
 from dv.model import bridge as bm
 from dv.model.flit import OP_GET_OWN, OP_GRANT, OP_RELEASE, OP_SNP_INV, OP_SNP_RSP, OP_WR_ACK, OP_WR_LINE
@@ -179,7 +179,11 @@ async def m2_snoop_on_head_being_merged_into(dut):
     await cpus_idle(env, [cpu])
 
     answered = answers(flits, line)
-    env.log.info("answers for the head's line: %s", answered)
+    written = [msg.mask for _, msg in flits.messages("req", OP_WR_LINE, line)]
+    env.log.info("answers for the head's line: %s, write-line masks %s", answered,
+                 [f"{mask:#018x}" for mask in written])
+    if not written or written[0] & 0xFFFF_0000_0000 == 0 or len(written) < 2:
+        env.error("scenario not reached: the snoop did not land between merges into the head")
     if not answered or not answered[0][1]:
         env.error(f"owned head snooped while merged into answered {answered[:1]}, PENDING expected")
     releases = cycles_of(flits, "req", OP_RELEASE, line)
@@ -229,6 +233,7 @@ async def p2_snoop_while_a_line_commits_and_another_waits(dut):
     await env.start()
     flits = FlitLog(env.fabric)
     cpu = env.add_cpu(4)
+    near = []
     for offset in range(12):
         line = 0x63_0000 + 0x1000 * offset
         env.write(awid=6, addr=line, length=1, size=4)
@@ -250,6 +255,13 @@ async def p2_snoop_while_a_line_commits_and_another_waits(dut):
             if not pending:
                 env.error(f"offset {offset}: snoop at cycle {cycle} answered RETURNED with no tracker "
                           f"owning the line behind an older write")
+        commit = cycles_of(flits, "req", OP_WR_LINE, line)
+        snoops = cycles_of(flits, "snp", OP_SNP_INV, line)
+        if commit and snoops:
+            near.append(snoops[0] - commit[0])
+    env.log.info("snoop minus first write-line at the pins, per offset: %s", near)
+    if not near:
+        env.error("scenario not reached: no snoop on the committing lines")
     env.check_memory()
     await env.finish()
 
@@ -598,13 +610,14 @@ async def fault_then_flag(dut, kind):
     await flag.wait()
     await env.wait_all()
 
-    # A flipped data bit reaches the home, which refuses the write-line, so no AXI write matches it
     if kind == "dat_out_data":
-        env.checkers.unmatched = [entry for entry in env.checkers.unmatched if entry[0].status != "poisoned"]
+        forget_refused_write_lines(env)
 
     check_lines_visible(env, data, 2, f"{kind}: lines written before the fault")
     lost = lines[len(data.expect.lines):] if w_fault or refused else lines[2:3]
     applied = {record.line for record in env.home.log if record.status == "applied"}
+    if w_fault or refused:
+        never_written(env, set(lost) | {flag_line}, f"{kind}: a line of the failed domain")
     if flag_line in applied and not set(lost) <= applied:
         env.error(f"{kind}: the flag became visible while lines "
                   f"{[hex(line) for line in lost if line not in applied]} of the burst before it were not written")

@@ -21,7 +21,7 @@ REPORT_WAIT = 400  # cycles allowed for the traffic to carry an armed flip
 
 
 # MERGE STREAMS
-SHAPES = ["32-byte writes", "2-byte offset bursts"]
+SHAPES = ["32-byte writes", "2-byte offset bursts", "32-byte writes, one per line"]
 
 
 @cocotb.parametrize(shape=SHAPES)
@@ -40,6 +40,11 @@ async def merge_stream_rate(dut, shape):
     if shape == "32-byte writes":
         for number in range(600):
             env.write(awid=0, addr=base + 32 * number, length=1)
+            useful.append(32)
+    elif shape == "32-byte writes, one per line":
+        # The same bursts without a merge, to tell the cost of a burst from that of a merge
+        for number in range(600):
+            env.write(awid=0, addr=base + 64 * number, length=1)
             useful.append(32)
     else:
         # Each burst writes 64 bytes from a 2-byte offset, so lines are shared at every boundary.
