@@ -234,20 +234,20 @@ async def p2_snoop_while_a_line_commits_and_another_waits(dut):
     flits = FlitLog(env.fabric)
     cpu = env.add_cpu(4)
     near = []
-    for offset in range(12):
+    for offset in range(2, 18):
         line = 0x63_0000 + 0x1000 * offset
         env.write(awid=6, addr=line, length=1, size=4)
         env.write(awid=6, addr=line + 16, length=1, size=4)
         third = env.write(awid=6, addr=line + 32, length=1, size=4, w_hold_after=0)
 
-        # Grant held 40 cycles; the CPU request is timed to snoop near the commit
+        # Grant held 40 cycles; the third write arrives after commit select and the snoop sweeps the commit
         env.home.delay_next(OP_GRANT, line, 40)
         await watched(env, lambda line=line: grant_issued(env.home, line), 500, "the grant")
         issued = env.fabric.now()
         at_pins = issued + 40 + env.home.from_latency
         await until_cycle(env, at_pins - env.home.to_latency - env.home.snoop_latency + offset - 2)
         cpu.write(line + 56, bytes([offset]) * 8)
-        await until_cycle(env, at_pins + 2)
+        await until_cycle(env, at_pins)
         env.release_w(third)
         await env.wait_all()
         await cpus_idle(env, [cpu], 3000)
@@ -257,6 +257,9 @@ async def p2_snoop_while_a_line_commits_and_another_waits(dut):
                           f"owning the line behind an older write")
         commit = cycles_of(flits, "req", OP_WR_LINE, line)
         snoops = cycles_of(flits, "snp", OP_SNP_INV, line)
+        if len(commit) != 2:
+            env.error(f"offset {offset}: {len(commit)} write-lines, the first two writes merged and the third "
+                      f"behind them expected")
         if commit and snoops:
             near.append(snoops[0] - commit[0])
     env.log.info("snoop minus first write-line at the pins, per offset: %s", near)
