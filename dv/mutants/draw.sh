@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Draw one-line faults for a unit and append them to the mutant table.
 # usage: dv/mutants/draw.sh UNIT COUNT TEST
+# UNIT is a folder of rtl/, or a block held in rtl/*/ckb_UNIT.sv and rtl/*/ckb_UNIT_*.sv.
 # Half of the lines come from control logic (conditions, handshakes, states), half from the rest.
 # The draw is seeded, so the same tree gives the same rows.
 set -euo pipefail
@@ -27,9 +28,16 @@ pick_operator() {
   return 1
 }
 
+if [[ -d rtl/$unit ]]; then
+  files=(rtl/"$unit"/*.sv)
+else
+  files=($(ls rtl/*/ckb_"$unit".sv rtl/*/ckb_"$unit"_*.sv 2>/dev/null || true))
+fi
+((${#files[@]})) || { echo "no files for unit $unit" >&2; exit 1; }
+
 # Code lines only: no comments, declarations, assertions, ports or instance connections
 candidates() {
-  grep -nH -E "==|!=|&&|\|\||1'b[01]| \+ 1| & | \| |'[01]| !| ~" rtl/"$unit"/*.sv |
+  grep -nH -E "==|!=|&&|\|\||1'b[01]| \+ 1| & | \| |'[01]| !| ~" "${files[@]}" |
     grep -v -E ':[0-9]+:\s*(//|`CKB|input|output|logic|localparam|parameter|typedef|\.[a-z_]+\s*\()' |
     grep -v -E 'assert|cover|assume' || true
 }
