@@ -43,6 +43,7 @@ PY
   case $test_name in
     unit_*) target=unit-${test_name#unit_}; build=compile-unit-${test_name#unit_} ;;
     top_x1_*) target=x1-test_x1_${test_name#top_x1_}; build=compile-x1 ;;
+    top_x4_*) target=x4-test_x4_${test_name#top_x4_}; build=compile-x4 ;;
     *) echo "$id ERROR unknown test $test_name" > "$out/$id.verdict"; return ;;
   esac
   if ! make -C "$copy" --no-print-directory "$build" > "$copy/build.log" 2>&1; then
@@ -66,14 +67,25 @@ PY
   else
     echo "$id SURVIVED" > "$out/$id.verdict"
   fi
-  rm -rf "$copy"/build/test/x1_* "$copy"/rtl "$copy"/dv
+  rm -rf "$copy"/build/test/x1_* "$copy"/build/test/x4_* "$copy"/rtl "$copy"/dv
 }
 export -f run_one
 export out
 
+# A row belongs to the folder of its file, and also to a block named by the file (ckb_BLOCK*.sv)
+in_units() {
+  local file=$1 unit
+  local folder base
+  folder=$(cut -d/ -f2 <<< "$file")
+  base=$(basename "$file" .sv)
+  for unit in "${units[@]}"; do
+    [[ $folder == "$unit" || $base == "ckb_$unit" || $base == "ckb_${unit}_"* ]] && return 0
+  done
+  return 1
+}
+
 tail -n +2 "$table" | while IFS=$'\t' read -r id file line kind old new test_name; do
-  unit=$(cut -d/ -f2 <<< "$file")
-  if ((${#units[@]})) && [[ ! " ${units[*]} " == *" $unit "* ]]; then
+  if ((${#units[@]})) && ! in_units "$file"; then
     continue
   fi
   printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test_name"
