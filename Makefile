@@ -85,7 +85,7 @@ compile-x4:
 	  { tail -20 $(BUILD)/compile/x4.log; exit 1; }
 
 # MUTANTS
-MUTANT_UNITS ?= fe wr rd fab safety regs ctrl
+MUTANT_UNITS ?= fe wr rd fab safety regs ctrl port_arb
 mutants:
 	dv/mutants/run.sh $(MUTANT_UNITS)
 
