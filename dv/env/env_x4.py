@@ -568,3 +568,45 @@ class X4Env(x1.X1Env):
                 raise AssertionError(f"{sum(s.outstanding() for s in sides)} transactions not "
                                      f"done after {timeout_cycles} cycles: {pending[:8]}")
             await RisingEdge(self.dut.clk)
+
+
+# W BEATS HELD BACK AND W FAULT KINDS
+def hold_w_beats(env, handle, keep):
+    """Keep back the W beats of handle after its first keep beats until release_w_beats.
+
+    The burst must be the last one queued on its port, and no W beat of it may have left yet.
+    """
+    source = env.ports[handle.port].w_source
+    queued = []
+    while not source.queue.empty():
+        queued.append(source.queue.get_nowait())
+    count = handle.last_w - handle.first_w + 1
+    cut = len(queued) - count + keep
+    for beat in queued[:cut]:
+        source.queue.put_nowait(beat)
+    handle.held = queued[cut:]
+
+
+def release_w_beats(env, handle):
+    source = env.ports[handle.port].w_source
+    for beat in handle.held:
+        source.send_nowait(beat)
+    handle.held = []
+
+
+def set_w_fault(env, handle, kind):
+    """Move the W parity flip of handle from a data lane to the strobe or WLAST parity."""
+    if kind == "data":
+        return
+    queue = env.ports[handle.port].injections["w"]
+    position = next(number for number, (index, _) in enumerate(queue)
+                    if index == handle.injected_w)
+    if kind == "strobe":
+        masks = (0, 1 << env.rng.randrange(DATA_BYTES // 8), 0)
+    elif kind == "last":
+        masks = (0, 0, 1)
+    else:
+        raise ValueError(f"unknown W fault kind {kind}")
+    queue[position] = (handle.injected_w, masks)
+    if position == 0:
+        env._program_injection_port(handle.port, "w")
