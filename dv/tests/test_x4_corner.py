@@ -3,7 +3,16 @@ import random
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from dv.env.env_x4 import DATA_BYTES, PORTS, X4Env, hold_w_beats, release_w_beats, set_w_fault
+from dv.env.env_x4 import (
+    DATA_BYTES,
+    PORTS,
+    QOS_RESET,
+    X4Env,
+    hold_w_beats,
+    qos_value,
+    release_w_beats,
+    set_w_fault,
+)
 from dv.env.fabric import FlitLog
 from dv.model import bridge as bm
 from dv.model.flit import OP_GET_OWN, OP_GRANT, OP_SNP_RSP, OP_WR_LINE
@@ -406,5 +415,55 @@ async def reset_with_snoops_outstanding(dut):
     await env.wait_all()
     await env.fabric.wait_for(lambda: all(cpu.idle() for cpu in cpus), 20000, "CPU programs")
     await env.fabric.wait_idle()
+    env.check_memory()
+    await env.finish()
+
+
+# A CAP OF ZERO MEETS A FLUSH
+@cocotb.parametrize(kind=["write", "read"])
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def zero_cap_then_flush(dut, kind):
+    """Port 3's write or read tracker cap is 0, so its accepted bursts wait in front of the
+    engine. A flush must still answer them SLVERR, after which port 3 is idle and takes a new cap."""
+    env = X4Env(dut, seed=409, backpressure=0, gaps=0)
+    await env.start()
+    flits = FlitLog(env.fabric)
+    capped = 3
+    others = [port for port in range(PORTS) if port != capped]
+    zero = dict(wr_trk=0) if kind == "write" else dict(rd_trk=0)
+    await env.set_qos(capped, qos_value(**dict(QOS_RESET, **zero)))
+    stuck = []
+    for number in range(3):
+        addr = base_of(capped) + 0x9000 + 64 * number
+        if kind == "write":
+            stuck.append(env.write(awid=number, addr=addr, length=BEATS_PER_LINE, port=capped))
+        else:
+            stuck.append(env.read(arid=number, addr=addr, length=BEATS_PER_LINE, port=capped))
+    for port in others:
+        env.write(awid=1, addr=base_of(port) + 0x9000, length=BEATS_PER_LINE, port=port)
+        env.read(arid=1, addr=base_of(port) + 0x9000, length=BEATS_PER_LINE, port=port)
+    await env.wait_all(ports=others)
+    await ClockCycles(dut.clk, 500)
+    lines = {base_of(capped) + 0x9000 + 64 * number for number in range(3)}
+    if any(handle.done.is_set() for handle in stuck):
+        env.error(f"a {kind} of the port with a {kind} tracker cap of 0 was answered")
+    if any(msg.line in lines for _, msg in flits.messages("req")):
+        env.error(f"a {kind} of the port with a {kind} tracker cap of 0 reached the fabric")
+
+    took = await env.flush()
+    dut._log.info("flush with %ss held by a cap of 0 took %d cycles", kind, took)
+    await env.wait_all(timeout_cycles=4000)
+    for handle in stuck:
+        answers = [handle.bresp] if kind == "write" else handle.rresp
+        if set(answers) != {bm.SLVERR}:
+            env.error(f"{kind} held by a cap of 0 answered {answers} after the flush, SLVERR "
+                      f"expected")
+    await env.check_failed_domains()
+    await env.resume()
+    await env.set_qos(capped, qos_value(**QOS_RESET))
+    for port in range(PORTS):
+        env.write(awid=2, addr=base_of(port) + 0xA000, length=BEATS_PER_LINE, port=port)
+        env.read(arid=2, addr=base_of(port) + 0xA000, length=BEATS_PER_LINE, port=port)
+    await env.wait_all()
     env.check_memory()
     await env.finish()
