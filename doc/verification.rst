@@ -1,0 +1,420 @@
+Caulker-IOB verification plan
+=============================
+
+We verify the bridge at the top level of both variants with one cocotb testbench, below it with
+self-checking SystemVerilog benches for the units that are hard to reach from the pins, and with the
+two Murphi models of the write protocol. The testbench, its models and its expected values are
+written from the interface specification and the register map. Where a model and the RTL disagree,
+the specification decides which one is fixed.
+
+Testbench
+---------
+
+The top-level testbench drives the AXI ports with cocotbext-axi and the APB port with
+cocotbext-apb, and plays the fabric with a model of the home node and of up to 15 CPU caches. A
+monitor samples every handshake on every port and compares it with the bridge model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Part
+     - Files
+     - Role
+   * - bridge model
+     - ``dv/model/bridge.py``
+     - expected BRESP and RRESP sets, line pieces, fault codes, domain numbers, failed domains,
+       windows, and the flush and safe states
+   * - home node model
+     - ``dv/model/home.py``
+     - full-map write-invalidate directory with rules H1 to H10, 16 agents, credit pools,
+       round-trip jitter, and injected error status, delays and swapped write-acks
+   * - CPU cache model
+     - ``dv/model/cpu.py``
+     - in-order CPU with a write-back cache and one miss outstanding. It loads with read-shared,
+       stores with get-ownership, writes dirty bytes back and polls flags, and answers snoops the
+       way the bridge does
+   * - write checkers
+     - ``dv/model/checkers.py``
+     - the three invariants below, fed by the AW and B handshakes and by every write-line the home
+       applies
+   * - fabric agent
+     - ``dv/env/fabric.py``
+     - drives and samples the fabric pins, checks parity and credits, runs the link handshake,
+       flips flit bits on request and keeps a log of every flit
+   * - environments
+     - ``dv/env/env.py``, ``dv/env/env_x4.py``
+     - stimulus, per-port expectations, the cycle watchdog (no AXI handshake for 15,000 cycles
+       with work outstanding fails the test) and the cover points
+   * - harnesses
+     - ``dv/tb/tb_x1.sv``, ``dv/tb/tb_x4.sv``, ``dv/tb/tb_x4_port.sv``
+     - pin parity generation and per-transfer parity flips on AW, W and AR, parity checks on B
+       and R, and flags for AXI rule breaks (B or R changed while stalled, busy in reset)
+
+Every test ends in the same way. It waits until every burst is answered and the fabric is idle,
+checks that the bridge owns no line and has no request, snoop or release-class message open at the
+home, checks that each expected fault code was reported within 16 cycles of its cause and that no
+other code was, reads ``FAULT_STATUS`` and ``DOM_FAILED``, reads the harness flags, and runs the
+end checks of the write checkers. Assertions are on in both simulators, and an RTL assertion that
+fires fails the run of its module.
+
+Running the tests
+~~~~~~~~~~~~~~~~~
+
+``make test`` runs the unit benches, the Python model tests, the register header test and every
+top-level module of both variants, once on the simulator and once on Verilator. Each top-level module
+is also a make rule of its own (``make x4-test_x4_corner``). On Verilator the same rule runs with
+``COCOTB_SIM=verilator X4_RESULTS=build/test/verilator``, and likewise for the one-port variant.
+Every test has its own fixed seed, and the design starts from a random two-state value drawn from
+the run's seed. A test that fails today stays in the suite and is listed in
+``dv/known_failures.txt``, which the summary reports without failing the run.
+
+Invariants
+----------
+
+The write checkers run in every top-level test. They see the AXI side at the AW and B handshakes
+and the home side at each write-line the home applies, and they know nothing of the bridge inside.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Invariant
+     - How it is checked
+   * - writes of one ordering domain become visible at the home in AW order
+     - Each AW registers its line pieces, in AW order, under its domain key (port and ID, or port,
+       or none in relaxed mode). At the end every domain's pieces must have reached the home in
+       that order. A piece may be missing only if its burst was answered with an error before the
+       next written piece's AW. Each ordered write-line must carry the domain number the
+       specification gives and the next sequence number of that domain.
+   * - no write response is returned before its write is visible
+     - At each B handshake with OKAY, every line piece of that burst must already have been applied
+       at the home, and applied rather than discarded as stale.
+   * - nothing is lost or duplicated, and no ownership is held after release or flush
+     - Each write-line must match outstanding pieces with exactly their mask and bytes, alone or as
+       one merged group of a domain. A write-line that matches nothing, or matches a piece twice,
+       is reported. Every burst must get its B. When the test is idle the home must record the
+       bridge as owner of no line, with nothing open.
+
+CPU caches make the first invariant visible as software sees it. A producer writes a buffer and
+then a flag, and a consumer CPU that has cached the old buffer polls the flag and then reads the
+buffer, which must be new (``test_x1_stress`` cpu_sees_buffer_before_flag, ``test_x4_coherent``
+invariants_with_cpus_in_every_mode). The checkers take no shortcut for lines that CPUs also write.
+Only ``check_memory``, which compares the final home image with the model, leaves such lines out,
+and those tests check the CPUs' own bytes at the end instead.
+
+The tests with CPU caches on the DMA's lines are ``test_x1_fabric`` (all but home_error_status),
+``test_x1_stress``
+cpu_sees_buffer_before_flag, cpus_contend_for_dma_lines and random_soak, ``test_x1_reset``
+reset_with_snoops_outstanding and random_resets, ``test_x1_fabric_faults``
+flush_with_writes_in_flight_and_snoops and forced_end_cycles_the_link, ``test_x4_coherent``, and
+``test_x4_corner`` steal_behind_older_write, retry_bound_under_repeated_steals and
+reset_with_snoops_outstanding. On the four-port variant ``test_x4_coherent`` runs each port in each
+of the three domain modes in turn, with four CPUs and every port on the same lines.
+
+The checkers have one known weakness. A line that was never written is counted as written when a
+later line of its domain, merged into the same write-line, covers all of its bytes, because the
+bytes cannot tell the two cases apart.
+
+Features and rules
+------------------
+
+Each row names the section of the interface specification and the tests that exercise it. Module
+names are given without their ``test_`` prefix, and the unit benches by their folder under
+``dv/unit``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 28 28 20
+
+   * - Rule
+     - One-port tests
+     - Four-port tests
+     - Unit benches
+   * - reset, ports quiet in reset, access in the first cycle after reset (Clock, reset and
+       variants)
+     - ``x1_reset``
+     - ``x4_reset``, ``x4_corner`` reset_with_snoops_outstanding
+     - fe, fab, ctrl, rd, wr reset
+   * - INCR, WRAP and FIXED bursts, narrow and unaligned beats, lines and pieces (Bursts and lines)
+     - ``x1_write``, ``x1_read``
+     - ``x4_traffic``
+     - fe
+   * - zero-strobe lines resolved without fabric traffic
+     - ``x1_write`` zero_strobes_across_a_line_boundary
+     - ``x4_corner`` zero_strobes_across_a_line_boundary, ``x4_traffic``
+       partial_and_narrow_writes_on_every_port
+     - fe
+   * - unsupported burst shapes answered SLVERR without a fault
+     - none
+     - none
+     - fe
+   * - AW, W and AR flow limits
+     - ``x1_stress`` flow_limits_stop_aw_and_ar, ``x1_review`` drain_with_one_byte_beats
+     - none
+     - fe
+   * - windows, translation and window miss (Windows and translation)
+     - ``x1_config`` window_translation, window_miss, window_miss_behind_queued_bursts
+     - ``x4_config`` window_change_on_one_port
+     - fe
+   * - domain modes, domain numbers and sequence numbers (Ordering domains)
+     - ``x1_config`` domain_modes, and the checkers in every test
+     - ``x4_config`` domain_numbers_per_port, ``x4_coherent``
+     - wr perport, relaxed, chain
+   * - parallel ownership, same-line wait and merge into the tail tracker (Write engine behaviour
+       seen at the fabric)
+     - ``x1_write``, ``x1_review`` merged_burst_b_before_next_burst_w, ``x1_perf``
+     - ``x4_coherent`` same_lines_from_every_port, ``x4_perf``
+     - wr merge, slots, stress
+   * - B response value and per-ID order
+     - monitor in every test
+     - monitor in every test
+     - wr slots
+   * - failed ordered domains and ``DOM_FAILED``
+     - ``x1_review``, ``x1_errors``
+     - ``x4_config`` domain_numbers_per_port, ``x4_corner`` w_parity_after_committed_lines
+     - wr drop
+   * - read pieces, reorder buffer, R order per ID and interleave at piece boundaries (Read path)
+     - ``x1_read``
+     - ``x4_traffic`` reads_on_every_port
+     - rd
+   * - a read-once returns one whole state of the line
+     - ``x1_read`` reads_race_writes, ``x1_fabric`` read_once_sees_a_dirty_cpu_line
+     - none
+     - rd
+   * - flit format, parity at egress and ingress, credits and class priority (Fabric messages)
+     - fabric agent in every test, ``x1_fabric`` credit_starvation,
+       snoops_answered_while_requests_starve
+     - fabric agent in every test
+     - fab
+   * - link bring-up and link loss (Link bring-up)
+     - ``x1_fabric_faults`` fabric_link_drop, link_drops_at_chosen_flits,
+       bridge_waits_for_acknowledge_low_after_reset, link_down_long_flush
+     - none
+     - fab
+   * - snoop answers, the 6-cycle limit and the retry bound (Snoops)
+     - ``x1_fabric``
+     - ``x4_corner`` steal_behind_older_write, retry_bound_under_repeated_steals
+     - wr snoop, retry, retry0
+   * - fault codes, their actions and the 16-cycle limit (Errors and safety)
+     - ``x1_errors``, ``x1_inject``, ``x1_fabric_faults``
+     - ``x4_inject``, ``x4_corner`` w_parity_after_committed_lines
+     - safety, fe, fab, rd, wr faults
+   * - timeouts and the ordering watchdog
+     - ``x1_inject`` points 13 and 14, ``x1_fabric_faults``
+       write_acks_out_of_order_trip_the_watchdog
+     - none
+     - safety, wr timeout
+   * - protocol faults
+     - ``x1_fabric_faults`` grant_to_an_idle_tracker_is_a_protocol_fault,
+       write_ack_to_an_unknown_slot_is_a_protocol_fault, credit_past_64_is_a_protocol_fault
+     - none
+     - fab, rd, wr proto
+   * - error injection through ``INJ_CTRL``
+     - ``x1_inject``, ``x1_errors`` injection_register_flips_w
+     - ``x4_inject``
+     - fe, fab
+   * - shadow and active configuration, apply status (Reconfiguration)
+     - ``x1_config``
+     - ``x4_config``, ``x4_corner`` apply_during_flush, apply_and_flush_in_one_write
+     - ctrl, regs
+   * - port arbiter weights and caps
+     - ``x1_config`` small_qos_caps
+     - ``x4_config`` weights_share_the_write_engine, ``x4_qos``, ``x4_corner``
+       zero_cap_then_flush
+     - port_arb
+   * - flush, safe state and resume (Flush and safe state)
+     - ``x1_config`` flush_under_traffic_and_resume, ``x1_fabric_faults``
+       flush_with_writes_in_flight_and_snoops, flush_parks_outstanding_get_ownership
+     - ``x4_reset`` flush_under_traffic_and_resume, ``x4_corner`` apply_during_flush
+     - ctrl, wr flush, force
+   * - forced ends and the link restart
+     - ``x1_fabric_faults``
+     - none
+     - ctrl, wr force, linkdown, linklong
+   * - register access types, reset values and ``PSLVERR`` (Registers)
+     - ``x1_config`` register_reset_values
+     - ``x4_config`` register_reset_values
+     - regs
+   * - stated targets: write throughput, window change, flush time, fault report time
+     - ``x1_perf``, ``x1_config``, ``x1_inject``
+     - ``x4_perf``, ``x4_config`` window_change_on_one_port, ``x4_reset``
+       flush_under_traffic_and_resume
+     - wr perf
+
+Where requests meet
+~~~~~~~~~~~~~~~~~~~
+
+The specification lists the outcome wherever two requests can meet on one address or resource.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests
+     - Tests
+   * - two writes of one ordered domain
+     - the checkers in every test, ``x4_coherent``
+   * - two writes of different domains, or relaxed, to one line
+     - ``x4_coherent`` same_lines_from_every_port, with each write's bytes matched whole
+   * - two writes of one domain to one line, back to back
+     - ``x1_write`` partial_narrow_unaligned_writes, ``x1_review``
+       merged_burst_b_before_next_burst_w, ``x4_coherent`` same_lines_from_every_port
+   * - a write and a read to one address in flight together
+     - ``x1_read`` read_after_write and reads_race_writes
+   * - a DMA write and a CPU write to one line
+     - ``x1_stress`` cpus_contend_for_dma_lines, ``x1_fabric`` random_coherent_soak,
+       ``x4_coherent``
+   * - a snoop and a commit of one line in the same cycle
+     - cycle model run only
+   * - B responses of one ID, R bursts of different IDs
+     - monitor in every test
+   * - ``CMD.apply`` and a flush in the same cycle
+     - ``x1_config`` apply_and_flush_in_one_write, ``x4_corner`` apply_and_flush_in_one_write
+   * - several faults in one cycle
+     - safety bench. ``x4_corner`` w_parity_after_committed_lines raises faults on four ports a few
+       cycles apart
+
+Corner cases of the requirements
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Case
+     - One-port
+     - Four-port
+   * - a snoop that steals a line held behind an older write
+     - ``x1_fabric`` steal_behind_older_write, retry_bound_under_repeated_steals
+     - ``x4_corner`` steal_behind_older_write (per-ID and per-port strict),
+       retry_bound_under_repeated_steals
+   * - a burst crossing a line boundary with zero strobes
+     - ``x1_write`` zero_strobes_across_a_line_boundary
+     - ``x4_corner`` zero_strobes_across_a_line_boundary (INCR, narrow, unaligned and WRAP, every
+       port)
+   * - a parity error on a later beat after earlier lines have committed
+     - ``x1_errors`` w_parity_after_committed_lines, w_parity_after_earlier_lines_are_visible
+     - ``x4_corner`` w_parity_after_committed_lines (data, strobe and WLAST parity, each domain
+       mode), w_parity_after_earlier_lines_are_visible
+   * - a reconfiguration request arriving during a flush
+     - ``x1_config`` flush_under_traffic_and_resume (apply in the safe state),
+       apply_and_flush_in_one_write
+     - ``x4_corner`` apply_during_flush (transfer aborted, apply rejected in the flush and in
+       the safe state), apply_and_flush_in_one_write
+   * - reset with snoops outstanding, and an access in the first cycle after reset
+     - ``x1_reset`` reset_with_snoops_outstanding, random_resets
+     - ``x4_corner`` reset_with_snoops_outstanding (reset as a snoop arrives and after an answer)
+
+The one-port corner modules being added (``test_x1_corner*``, ``test_x1_flush*`` and
+``test_x1_sweep*``) are planned and not yet in the suite.
+
+Cover points
+------------
+
+The environments sample cover points with cocotb-coverage and write them to ``coverage.yml`` in each
+test's output folder.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Cover point
+     - Bins
+   * - ``top.write.burst``, ``.size``, ``.alignment``, ``.lines``, ``.burst_x_size``
+     - burst type, every size, line-aligned, size-aligned or unaligned start, one, two or more lines
+   * - ``top.write.zero_strobe_line``, ``.partial_line``
+     - a burst with an empty line, a burst with a partial line
+   * - ``top.write.dmode``
+     - per-ID, per-port and relaxed
+   * - ``top.write.resp``, ``top.read.resp``
+     - OKAY, SLVERR and DECERR
+   * - ``top.read.burst``, ``.size``, ``.alignment``, ``.pieces``
+     - as for writes
+   * - ``top.snoop.response``
+     - PENDING and RETURNED
+   * - ``top.fault.code``
+     - every fault code from 1 to 27
+   * - ``top.fabric.snoop_before_grant``
+     - a snoop ahead of the bridge's grant, and with no grant in flight
+   * - ``top.fabric.credit_exhausted``
+     - each outbound credit pool run dry
+   * - ``top.fabric.read_data_first_beat``
+     - read data arriving beat 0 first and beat 1 first
+   * - ``top.fabric.link_down``
+     - the bridge dropped its request, fabric reset, bridge in reset
+
+The cover points are written per test and are not yet merged or checked against a goal by a make
+target, so an empty bin does not fail a run today.
+
+Unit benches
+------------
+
+The units with a bench of their own are the front end (fe), write engine (wr), read engine (rd),
+fabric port (fab), safety unit (safety), registers (regs), controller (ctrl) and the port arbiter of
+the four-port variant (port_arb). Each bench compares the unit with a model written in the bench
+and starts from a random two-state value. The write engine bench runs the tests listed in its
+``tests.txt``, and the others run one test each.
+
+The port arbiter bench checks the arbiter rules of the specification. Every entry leaves in the
+order its port offered it, no entry is taken over a cap, an eligible port is granted whenever the
+engines are ready, each port takes its weight in every run of grants while all ports request (a
+weight of 0 acting as 1), and with one port's BREADY or RREADY held low the other ports finish
+their traffic while the held port stops at its slot caps.
+
+Protocol models
+---------------
+
+``make model`` runs the message model and the cycle model of the write protocol under rumur, outside
+CI. Their sizes, properties and what they leave out are in the design review document.
+
+Mutants
+-------
+
+``make mutants`` applies each deliberate test bug of ``dv/mutants/table.tsv`` to a copy of the tree
+and runs the test named in its row. ``dv/mutants/README.rst`` describes the draw, and waivers stand
+in ``dv/mutants/waived.txt`` with their reasons. The port arbiter's share (M31 to M34) runs against
+the port arbiter bench.
+
+Line and branch coverage
+------------------------
+
+``make coverage`` is planned and not yet in the tree. It will run the top-level tests on Verilator
+with line and branch coverage and require at least 90% of each variant's lines and branches, with
+every exclusion and its reason in one file.
+
+Formal proofs
+-------------
+
+``make formal`` is planned and not yet in the tree. It will run SymbiYosys proofs of ordering,
+exclusive ownership, nothing lost or duplicated and progress at four write trackers, described in
+``doc/formal.rst``, with each property also kept as a concurrent assertion that runs in the
+simulator.
+
+WLAST and merged-burst checks
+-----------------------------
+
+A check of WLAST against LEN and a watchdog check of bursts merged into a newer burst's line are
+planned, with their tests in ``test_x1_checks*`` and ``test_x4_checks*``. Neither is in the tree
+yet.
+
+Not covered
+-----------
+
+- The four-port variant shares the fabric port, the engines, the safety unit and the controller with
+  the one-port variant. Link loss, forced ends, inbound and outbound header parity, protocol faults,
+  timeouts, the watchdog and the credit pools are tested on the one-port top only. The four-port
+  tests add what differs: the per-port front ends, domain numbers and caps, the port arbiter and
+  injection per port.
+- The four-port environment does not check reads that race writes to the same line, and it reads
+  shared lines without a data check.
+- Bursts of an unsupported shape are tested in the front-end bench only, and the flow limits of a
+  port at the top level of the one-port variant only.
+- A flipped mask bit inside the write buffer, and the limit of 127 write-lines awaiting their
+  write-ack, are covered by assertions only. No test reaches them.
+- The model findings M1, M2, P1, P2 and P6 of the design review, and a snoop and a commit meeting in
+  one cycle, are covered by the cycle model only, because the testbench cannot place a snoop on a
+  chosen cycle of the write engine.
+- With several ports presenting an AW, W or AR in the same cycle, the specification does not say
+  which transfer an ``INJ_CTRL`` flip acts on. ``test_x4_inject`` uses one busy port at a time.
+- Gate-level simulation, the equivalence check of a netlist and layout have not been run.
