@@ -155,7 +155,7 @@ names are given without their ``test_`` prefix, and the unit benches by their fo
      - fe
    * - windows, translation and window miss (Windows and translation)
      - ``x1_config`` window_translation, window_miss, window_miss_behind_queued_bursts
-     - ``x4_config`` window_change_on_one_port
+     - ``x4_config`` window_change_on_one_port, ``x4_ports`` window_miss_on_one_port
      - fe
    * - domain modes, domain numbers and sequence numbers (Ordering domains)
      - ``x1_config`` domain_modes, and the checkers in every test
@@ -216,7 +216,8 @@ names are given without their ``test_`` prefix, and the unit benches by their fo
      - fe, fab
    * - shadow and active configuration, apply status (Reconfiguration)
      - ``x1_config``
-     - ``x4_config``, ``x4_corner`` apply_during_flush, apply_and_flush_in_one_write
+     - ``x4_config``, ``x4_ports`` apply_adds_ports_to_a_running_transfer, ``x4_corner``
+       apply_during_flush, apply_and_flush_in_one_write
      - ctrl, regs
    * - port arbiter weights and caps
      - ``x1_config`` small_qos_caps

@@ -1,0 +1,138 @@
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from dv.env.env_x4 import PORTS, X4Env
+from dv.model import bridge as bm
+from dv.model.flit import OP_GRANT
+
+LIMIT_US = 600
+BEATS_PER_LINE = 4
+
+
+def base_of(port):
+    return 0x100_0000 * (port + 1)
+
+
+def apply_status(state):
+    return (state >> 4) & 7
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def apply_adds_ports_to_a_running_transfer(dut):
+    """A second apply adds port 2 to the transfer that waits for port 1. Port 2 closes at once,
+    both ports are copied in one cycle, and ports 0 and 3 keep running meanwhile."""
+    env = X4Env(dut, seed=701, backpressure=0, gaps=0)
+    await env.start()
+
+    # An apply with no written port is done at once
+    await env.reg_write(bm.REG_CMD, bm.CMD_APPLY)
+    status = apply_status(await env.reg_read(bm.REG_STATE))
+    if status != bm.APPLY_DONE:
+        env.error(f"apply with no written port shows apply status {status}, DONE expected")
+
+    # A held grant keeps port 1 busy
+    held_line = base_of(1) + 0x2000
+    env.home.delay_next(OP_GRANT, held_line, 600)
+    held = env.write(awid=1, addr=held_line, length=BEATS_PER_LINE, port=1)
+    await env.fabric.wait_for(lambda: held.aw_cycle is not None, 500, "the held write's AW")
+
+    await env.reg_write(bm.port_reg(1, bm.REG_PORT_DMODE), bm.DMODE_RELAXED)
+    env.model.set_dmode(1, bm.DMODE_RELAXED)
+    await env.reg_write(bm.REG_CMD, bm.CMD_APPLY)
+    await env.reg_write(bm.port_reg(2, bm.REG_PORT_DMODE), bm.DMODE_PER_PORT)
+    env.model.set_dmode(2, bm.DMODE_PER_PORT)
+    await env.reg_write(bm.REG_CMD, bm.CMD_APPLY)
+    start = env.fabric.now()
+    status = apply_status(await env.reg_read(bm.REG_STATE))
+    if status != bm.APPLY_BUSY:
+        env.error(f"apply status {status} while port 1 is busy, BUSY expected")
+
+    # Reads on the added port wait for the copy; writes on the other ports go on
+    closed = [env.read(arid=3, addr=base_of(2) + 0x4000 + 64 * number, length=BEATS_PER_LINE,
+                       port=2) for number in range(4)]
+    running = []
+    for port in (0, 3):
+        for number in range(6):
+            running.append(env.write(awid=number, addr=base_of(port) + 0x4000 + 64 * number,
+                                     length=BEATS_PER_LINE, port=port))
+
+    # Poll both active copies; they must change together
+    last_old = start
+    copied = None
+    while copied is None and env.fabric.now() - start < 2000:
+        cycle = env.fabric.now()
+        mode_1 = await env.reg_read(bm.port_reg(1, bm.REG_PORT_DMODE, active=True))
+        mode_2 = await env.reg_read(bm.port_reg(2, bm.REG_PORT_DMODE, active=True))
+        new = (mode_1 == bm.DMODE_RELAXED, mode_2 == bm.DMODE_PER_PORT)
+        if new == (True, True):
+            copied = env.fabric.now()
+        elif new == (False, False):
+            last_old = cycle
+        else:
+            # Port 1 is read first, so a copy between the two reads shows port 2 new alone.
+            # Port 1 new with port 2 still old means two copies.
+            if new == (True, False):
+                env.error(f"port 1 copied before port 2 at cycle {cycle}")
+            copied = env.fabric.now()
+    if copied is None:
+        env.error("the transfer of ports 1 and 2 did not complete within 2,000 cycles")
+        copied = env.fabric.now()
+    dut._log.info("transfer of ports 1 and 2 copied %d cycles after the second apply",
+                  copied - start)
+    env.model.apply()
+    status = apply_status(await env.reg_read(bm.REG_STATE))
+    if status != bm.APPLY_DONE:
+        env.error(f"apply status {status} after the copy, DONE expected")
+
+    await env.wait_all()
+    for read in closed:
+        if read.ar_cycle <= last_old:
+            env.error(f"AR on port 2 taken at cycle {read.ar_cycle}, while its transfer still "
+                      f"waited (old configuration read at cycle {last_old})")
+    early = [write for write in running if write.b_cycle is not None and write.b_cycle < last_old]
+    if not early:
+        env.error("no write of ports 0 and 3 completed while the transfer waited for port 1")
+
+    # The new modes hold after the transfer
+    for port in range(PORTS):
+        for number in range(3):
+            env.write(awid=number, addr=base_of(port) + 0x6000 + 64 * number,
+                      length=BEATS_PER_LINE, port=port)
+    await env.wait_all()
+    env.check_memory()
+    await env.finish()
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def window_miss_on_one_port(dut):
+    """Port 2 maps a window that its traffic misses: DECERR with zero read data, a logged fault
+    that names port 2, and no effect on the other ports."""
+    env = X4Env(dut, seed=702)
+    await env.start()
+    await env.set_window(0, bm.Window(en=True, size_log2=24, base=0, target=0), port=2)
+    misses = []
+    for number in range(3):
+        addr = base_of(2) + 0x1000 * number
+        misses.append(env.write(awid=number, addr=addr, length=2 * BEATS_PER_LINE, port=2))
+        misses.append(env.read(arid=number, addr=addr, length=2 * BEATS_PER_LINE, port=2))
+        for port in (0, 1, 3):
+            env.write(awid=number, addr=base_of(port) + 0x1000 * number,
+                      length=2 * BEATS_PER_LINE, port=port)
+            env.read(arid=number, addr=base_of(port) + 0x1000 * number,
+                     length=2 * BEATS_PER_LINE, port=port)
+    for handle in misses:
+        assert handle.expect.resp == {bm.DECERR}
+    await env.wait_all()
+    first = await env.reg_read(bm.REG_FAULT_FIRST)
+    if first != (1 << 31) | (2 << 8) | bm.FC_WIN_MISS:
+        env.error(f"FAULT_FIRST {first:#010x}, expected the window miss of port 2")
+    await env.clear_fault_status()
+    await env.check_failed_domains()
+
+    # Inside the window port 2 writes and reads normally
+    env.write(awid=5, addr=0x10_0000, length=BEATS_PER_LINE, port=2)
+    env.read(arid=5, addr=0x10_0000, length=BEATS_PER_LINE, port=2)
+    await env.wait_all()
+    env.check_memory()
+    await ClockCycles(dut.clk, 10)
+    await env.finish()
