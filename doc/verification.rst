@@ -109,7 +109,8 @@ cpu_sees_buffer_before_flag, cpus_contend_for_dma_lines and random_soak, ``test_
 reset_with_snoops_outstanding and random_resets, ``test_x1_fabric_faults``
 flush_with_writes_in_flight_and_snoops and forced_end_cycles_the_link, ``test_x4_coherent``, and
 ``test_x4_corner`` steal_behind_older_write, retry_bound_under_repeated_steals and
-reset_with_snoops_outstanding. On the four-port variant ``test_x4_coherent`` runs each port in each
+reset_with_snoops_outstanding, and ``test_x4_safety`` flush_with_writes_in_flight_and_snoops and
+random_resets. On the four-port variant ``test_x4_coherent`` runs each port in each
 of the three domain modes in turn, with four CPUs and every port on the same lines.
 
 The checkers have one known weakness. A line that was never written is counted as written when a
@@ -134,7 +135,7 @@ names are given without their ``test_`` prefix, and the unit benches by their fo
    * - reset, ports quiet in reset, access in the first cycle after reset (Clock, reset and
        variants)
      - ``x1_reset``
-     - ``x4_reset``, ``x4_corner`` reset_with_snoops_outstanding
+     - ``x4_reset``, ``x4_corner`` reset_with_snoops_outstanding, ``x4_safety`` random_resets
      - fe, fab, ctrl, rd, wr reset
    * - INCR, WRAP and FIXED bursts, narrow and unaligned beats, lines and pieces (Bursts and lines)
      - ``x1_write``, ``x1_read``
@@ -198,7 +199,8 @@ names are given without their ``test_`` prefix, and the unit benches by their fo
      - wr snoop, retry, retry0
    * - fault codes, their actions and the 16-cycle limit (Errors and safety)
      - ``x1_errors``, ``x1_inject``, ``x1_fabric_faults``
-     - ``x4_inject``, ``x4_corner`` w_parity_after_committed_lines
+     - ``x4_inject``, ``x4_corner`` w_parity_after_committed_lines, ``x4_safety``
+       fatal_control_parity_on_one_port
      - safety, fe, fab, rd, wr faults
    * - timeouts and the ordering watchdog
      - ``x1_inject`` points 13 and 14, ``x1_fabric_faults``
@@ -227,7 +229,8 @@ names are given without their ``test_`` prefix, and the unit benches by their fo
    * - flush, safe state and resume (Flush and safe state)
      - ``x1_config`` flush_under_traffic_and_resume, ``x1_fabric_faults``
        flush_with_writes_in_flight_and_snoops, flush_parks_outstanding_get_ownership
-     - ``x4_reset`` flush_under_traffic_and_resume, ``x4_corner`` apply_during_flush
+     - ``x4_reset`` flush_under_traffic_and_resume, ``x4_safety``
+       flush_with_writes_in_flight_and_snoops, ``x4_corner`` apply_during_flush
      - ctrl, wr flush, force
    * - forced ends and the link restart
      - ``x1_fabric_faults``
@@ -305,7 +308,8 @@ Corner cases of the requirements
        the safe state), apply_and_flush_in_one_write
    * - reset with snoops outstanding, and an access in the first cycle after reset
      - ``x1_reset`` reset_with_snoops_outstanding, random_resets
-     - ``x4_corner`` reset_with_snoops_outstanding (reset as a snoop arrives and after an answer)
+     - ``x4_corner`` reset_with_snoops_outstanding (reset as a snoop arrives and after an answer),
+       ``x4_safety`` random_resets
 
 The one-port corner modules being added (``test_x1_corner*``, ``test_x1_flush*`` and
 ``test_x1_sweep*``) are planned and not yet in the suite.

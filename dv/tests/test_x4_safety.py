@@ -1,0 +1,149 @@
+import random
+
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from dv.env.env_x4 import DATA_BYTES, PORTS, X4Env, random_burst, random_strobes
+from dv.model import bridge as bm
+
+LIMIT_US = 800
+FULL = (1 << DATA_BYTES) - 1
+BEATS_PER_LINE = 4
+FLUSH_LIMIT = 4000
+
+
+def base_of(port):
+    return 0x100_0000 * (port + 1)
+
+
+def traffic(env, rng, count, offset, ports=range(PORTS)):
+    for _ in range(count):
+        port = rng.choice(list(ports))
+        base = base_of(port) + offset
+        awid = rng.randrange(16)
+        if rng.random() < 0.6:
+            shape = random_burst(rng, base + 0x1000 * (awid % 8), 0x1000, max_length=12)
+            env.write(awid=awid, strobes=random_strobes(rng, shape["length"]), port=port,
+                      **shape)
+        else:
+            env.read(arid=awid, port=port,
+                     **random_burst(rng, base + 0x10_0000, 0x4000, max_length=12))
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def fatal_control_parity_on_one_port(dut):
+    """A LEN parity error on port 1 while every port is busy: no answer for that burst, its W
+    beats are taken, the whole bridge flushes, and every port refuses new work until resume."""
+    env = X4Env(dut, seed=801)
+    await env.start()
+    rng = random.Random(801)
+    traffic(env, rng, 60, 0)
+    fatal = env.write(awid=4, addr=base_of(1) + 0x8000, length=2 * BEATS_PER_LINE,
+                      aw_ctl_par=(bm.CTL_LEN,), port=1)
+    assert not fatal.expect.answered
+    env.relax_outstanding()
+    await env.fabric.wait_for(lambda: fatal.w_done_cycle is not None, 3000,
+                              "W beats of the burst with a fatal AW parity error")
+    await env.wait_state(bm.STATE_SAFE, timeout_cycles=FLUSH_LIMIT)
+    await env.wait_all()
+    if fatal.b_cycle is not None:
+        env.error("the burst with a corrupted LEN was answered")
+
+    # Every port refuses new work in the safe state
+    for port in range(PORTS):
+        refused = env.write(awid=5, addr=base_of(port) + 0x9000, length=BEATS_PER_LINE,
+                            port=port)
+        env.read(arid=5, addr=base_of(port) + 0x9000, length=BEATS_PER_LINE, port=port)
+        assert refused.expect.resp == {bm.SLVERR}
+    await env.wait_all()
+    await env.check_failed_domains()
+    await env.resume()
+    traffic(env, rng, 40, 0x20_0000)
+    await env.wait_all()
+    env.check_memory()
+    await env.finish()
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def flush_with_writes_in_flight_and_snoops(dut):
+    """A software flush with 48 writes on contended lines from every port ends within the limit,
+    with no line left owned and no stale message at the home."""
+    env = X4Env(dut, seed=802, backpressure=0, gaps=0, home_options=dict(jitter=30))
+    await env.start()
+    rng = random.Random(802)
+    cpus = [env.add_cpu(agent) for agent in (13, 14, 15)]
+    shared = [0x5D_0000 + 0x40 * line for line in range(12)]
+    env.shared_lines = set(shared)
+    handles = []
+    for number in range(48):
+        handle = env.write(awid=number % 8, addr=rng.choice(shared), length=2,
+                           strobes=[FULL, FULL], port=number % PORTS)
+        handle.expect.resp = {bm.OKAY, bm.SLVERR}
+        handles.append(handle)
+        rng.choice(cpus).write(rng.choice(shared) + 32 + rng.randrange(4) * 8,
+                               env.random_bytes(8))
+    await env.fabric.wait_for(lambda: env.fabric.link.counts["req"] > 30, 5000, "traffic on REQ")
+
+    took = await env.flush()
+    dut._log.info("flush with writes in flight and snoops took %d cycles (limit %d)", took,
+                  FLUSH_LIMIT)
+    if took > FLUSH_LIMIT:
+        env.error(f"flush took {took} cycles, the limit is {FLUSH_LIMIT}")
+    for handle in handles:
+        await handle.wait()
+    await env.fabric.wait_for(lambda: all(cpu.idle() for cpu in cpus), 10000, "CPU programs")
+    await env.fabric.wait_idle()
+    if env.home.owned_lines(0):
+        env.error(f"bridge owns {len(env.home.owned_lines(0))} lines after the flush")
+    if env.home.stale:
+        env.error(f"{env.home.stale} stale release-class messages at the home")
+    state = await env.reg_read(bm.REG_STATE)
+    if (state >> 3) & 1:
+        env.error(f"STATE {state:#x} shows a forced end after a flush that reached no limit")
+
+    await env.check_failed_domains()
+    await env.resume()
+    for port in range(PORTS):
+        env.write(awid=2, addr=shared[port], length=2, strobes=[FULL, FULL], port=port)
+    await env.wait_all()
+    await env.finish()
+
+
+@cocotb.parametrize(seed=[811, 812, 813])
+@cocotb.test(timeout_time=LIMIT_US * 2, timeout_unit="us")
+async def random_resets(dut, seed):
+    """Resets of one to seven cycles at random points, CPUs on shared lines throughout, and
+    sometimes an access on every port in the first cycle after reset."""
+    rng = random.Random(seed)
+    env = X4Env(dut, seed=seed, backpressure=rng.choice((0, 0.3)), gaps=rng.choice((0, 0.3)))
+    await env.start()
+    cpus = [env.add_cpu(agent) for agent in (5, 6)]
+    shared = [0x50_0000 + 64 * line for line in range(4)]
+    env.shared_lines = set(shared)
+
+    for number in range(3):
+        for _ in range(50):
+            draw = rng.random()
+            port = rng.randrange(PORTS)
+            if draw < 0.15:
+                env.write(awid=rng.randrange(8), addr=rng.choice(shared), length=2, port=port)
+            elif draw < 0.25:
+                rng.choice(cpus).write(rng.choice(shared) + 32, env.random_bytes(16))
+            else:
+                traffic(env, rng, 1, 0x10_0000 * number, ports=[port])
+        await ClockCycles(dut.clk, rng.randrange(5, 400))
+        await env.reset(cycles=rng.randrange(1, 8), link_up=False)
+        if rng.random() < 0.5:
+            handles = []
+            for port in range(PORTS):
+                handles.append(env.write(awid=1, addr=base_of(port) + 0x60_0000 + 0x1000 * number,
+                                         length=BEATS_PER_LINE, port=port))
+                handles.append(env.read(arid=1, addr=base_of(port) + 0x61_0000,
+                                        length=BEATS_PER_LINE, port=port))
+            for handle in handles:
+                await handle.wait()
+    traffic(env, rng, 40, 0x40_0000)
+    await env.wait_all()
+    env.check_memory()
+    await env.fabric.wait_for(lambda: all(cpu.idle() for cpu in cpus), 30000, "CPU programs")
+    await env.finish()
