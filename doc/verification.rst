@@ -156,7 +156,8 @@ names are given without their ``test_`` prefix, and the unit benches by their fo
      - fe
    * - windows, translation and window miss (Windows and translation)
      - ``x1_config`` window_translation, window_miss, window_miss_behind_queued_bursts
-     - ``x4_config`` window_change_on_one_port, ``x4_ports`` window_miss_on_one_port
+     - ``x4_config`` window_change_on_one_port, ``x4_ports`` translation_on_every_port,
+       window_miss_on_one_port
      - fe
    * - domain modes, domain numbers and sequence numbers (Ordering domains)
      - ``x1_config`` domain_modes, and the checkers in every test

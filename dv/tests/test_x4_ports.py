@@ -136,3 +136,43 @@ async def window_miss_on_one_port(dut):
     env.check_memory()
     await ClockCycles(dut.clk, 10)
     await env.finish()
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def translation_on_every_port(dut):
+    """Each port translates through its own windows, from 4 KiB to 16 MiB, up to the top of the
+    address space and with two windows that overlap. The fabric agent checks the adjusted address
+    parity of every request."""
+    env = X4Env(dut, seed=703)
+    await env.start()
+    windows = {
+        0: [(0, bm.Window(en=True, size_log2=16, base=0x800, target=0x12345))],
+        1: [(0, bm.Window(en=True, size_log2=12, base=0x100, target=0xFFF_FFFF))],
+        2: [(0, bm.Window()), (2, bm.Window(en=True, size_log2=20, base=0x300, target=0xA5A5A))],
+        # Window 0 off; windows 1 and 2 overlap and the lower number wins
+        3: [(0, bm.Window()), (1, bm.Window(en=True, size_log2=16, base=0x400, target=0x777)),
+            (2, bm.Window(en=True, size_log2=24, base=0, target=0x3C00))],
+    }
+    for port, settings in windows.items():
+        for index, window in settings:
+            await env.set_window(index, window, apply=False, port=port)
+    await env.apply()
+    starts = {0: 0x80_0000, 1: 0x10_0000, 2: 0x30_0000, 3: 0x40_0000}
+    for port, start in starts.items():
+        for number in range(4):
+            addr = start + 0x400 * number + 8 * number
+            env.write(awid=number, addr=addr, length=5, port=port)
+            env.read(arid=number, addr=addr, length=5, port=port)
+    # Port 3 outside window 1, inside window 2
+    env.write(awid=7, addr=0x41_0000, length=BEATS_PER_LINE, port=3)
+    env.read(arid=7, addr=0x41_0000, length=BEATS_PER_LINE, port=3)
+    await env.wait_all()
+    for port, start in starts.items():
+        target = env.model.translate(port, start)
+        if target == start:
+            env.error(f"port {port}: the test's window leaves {start:#x} untranslated")
+        lines = [record.line for record in env.home.log if record.line >> 12 == target >> 12]
+        if not lines:
+            env.error(f"port {port}: no write-line reached the translated page {target:#x}")
+    assert env.check_memory() > 0
+    await env.finish()
