@@ -152,7 +152,7 @@ names are given without their ``test_`` prefix, and the unit benches by their fo
      - fe
    * - AW, W and AR flow limits
      - ``x1_stress`` flow_limits_stop_aw_and_ar, ``x1_review`` drain_with_one_byte_beats
-     - none
+     - ``x4_ports`` flow_limits_per_port
      - fe
    * - windows, translation and window miss (Windows and translation)
      - ``x1_config`` window_translation, window_miss, window_miss_behind_queued_bursts
@@ -414,8 +414,7 @@ Not covered
   injection per port.
 - The four-port environment does not check reads that race writes to the same line, and it reads
   shared lines without a data check.
-- Bursts of an unsupported shape are tested in the front-end bench only, and the flow limits of a
-  port at the top level of the one-port variant only.
+- Bursts of an unsupported shape are tested in the front-end bench only.
 - A flipped mask bit inside the write buffer, and the limit of 127 write-lines awaiting their
   write-ack, are covered by assertions only. No test reaches them.
 - The model findings M1, M2, P1, P2 and P6 of the design review, and a snoop and a commit meeting in

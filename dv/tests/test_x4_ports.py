@@ -176,3 +176,68 @@ async def translation_on_every_port(dut):
             env.error(f"port {port}: no write-line reached the translated page {target:#x}")
     assert env.check_memory() > 0
     await env.finish()
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def flow_limits_per_port(dut):
+    """One port's held W or R data stops only that port's AW or AR, at the specification's limits,
+    while the other ports keep working."""
+    env = X4Env(dut, seed=704, backpressure=0, gaps=0)
+    await env.start()
+    held = 1
+    others = [port for port in range(PORTS) if port != held]
+    side = env.ports[held]
+    aw_count = getattr(dut, f"s{held}_aw_count")
+    ar_count = getattr(dut, f"s{held}_ar_count")
+
+    async def others_finish(offset):
+        for port in others:
+            for number in range(6):
+                env.write(awid=number, addr=base_of(port) + offset + 64 * number,
+                          length=BEATS_PER_LINE, port=port)
+                env.read(arid=number, addr=base_of(port) + offset + 64 * number,
+                         length=BEATS_PER_LINE, port=port)
+        await env.wait_all(timeout_cycles=3000, ports=others)
+
+    # Lines waiting for W data: at least 4 and at most 32 two-line bursts are taken
+    side.w_source.pause = True
+    for number in range(40):
+        env.write(awid=number % 4, addr=base_of(held) + 128 * number, length=2 * BEATS_PER_LINE,
+                  port=held)
+    await ClockCycles(dut.clk, 300)
+    accepted = int(aw_count.value)
+    dut._log.info("%d two-line AW taken on port %d with its W held back", accepted, held)
+    if not 4 <= accepted <= 32:
+        env.error(f"{accepted} two-line AW taken with W held back, 4 to 32 expected")
+    await others_finish(0x1_0000)
+    side.w_source.pause = False
+    await env.wait_all()
+
+    # W beats owed: two 256-beat bursts are taken, the third waits
+    base = int(aw_count.value)
+    side.w_source.pause = True
+    for number in range(3):
+        env.write(awid=5, addr=base_of(held) + 0x2_0000 + 0x1000 * number, length=256, size=0,
+                  port=held)
+    await ClockCycles(dut.clk, 300)
+    accepted = int(aw_count.value) - base
+    if accepted != 2:
+        env.error(f"{accepted} long AW taken with W held back, 2 expected")
+    await others_finish(0x3_0000)
+    side.w_source.pause = False
+    await env.wait_all()
+
+    # R beats owed: two 256-beat bursts are taken, the third waits
+    env.hold_ready(held, r=True)
+    for number in range(3):
+        env.read(arid=6, addr=base_of(held) + 0x4_0000 + 0x1000 * number, length=256, size=0,
+                 port=held)
+    await ClockCycles(dut.clk, 300)
+    accepted = int(ar_count.value)
+    if accepted != 2:
+        env.error(f"{accepted} long AR taken with R held back, 2 expected")
+    await others_finish(0x5_0000)
+    env.hold_ready(held, r=False)
+    await env.wait_all()
+    env.check_memory()
+    await env.finish()
