@@ -148,7 +148,7 @@ names are given without their ``test_`` prefix, and the unit benches by their fo
      - fe
    * - unsupported burst shapes answered SLVERR without a fault
      - none
-     - none
+     - ``x4_ports`` unsupported_shapes_on_every_port
      - fe
    * - AW, W and AR flow limits
      - ``x1_stress`` flow_limits_stop_aw_and_ar, ``x1_review`` drain_with_one_byte_beats
@@ -414,7 +414,8 @@ Not covered
   injection per port.
 - The four-port environment does not check reads that race writes to the same line, and it reads
   shared lines without a data check.
-- Bursts of an unsupported shape are tested in the front-end bench only.
+- Bursts of an unsupported shape are tested at the top level of the four-port variant only. The
+  bridge model predicts OKAY for them, so the test sets their expectation itself.
 - A flipped mask bit inside the write buffer, and the limit of 127 write-lines awaiting their
   write-ack, are covered by assertions only. No test reaches them.
 - The model findings M1, M2, P1, P2 and P6 of the design review, and a snoop and a commit meeting in

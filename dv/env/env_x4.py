@@ -610,3 +610,32 @@ def set_w_fault(env, handle, kind):
     queue[position] = (handle.injected_w, masks)
     if position == 0:
         env._program_injection_port(handle.port, "w")
+
+
+# BURSTS OF A SHAPE THE BRIDGE DOES NOT PERFORM
+def reshape_last(env, handle, size=None, burst=None):
+    """Give the AW or AR of handle, still queued, another SIZE or BURST that the bridge does not
+    perform, and expect SLVERR without fabric traffic, written lines or fault."""
+    side = env.ports[handle.port]
+    is_read = hasattr(handle, "allowed_resp")
+    source = side.ar_source if is_read else side.aw_source
+    prefix = "ar" if is_read else "aw"
+    queued = []
+    while not source.queue.empty():
+        queued.append(source.queue.get_nowait())
+    if size is not None:
+        setattr(queued[-1], f"{prefix}size", size)
+    if burst is not None:
+        setattr(queued[-1], f"{prefix}burst", burst)
+    for item in queued:
+        source.queue.put_nowait(item)
+    expect = handle.expect
+    expect.performed = False
+    expect.resp = {bm.SLVERR}
+    expect.note += " (shape not performed)"
+    if is_read:
+        handle.allowed_resp = {bm.SLVERR}
+        expect.zero_data = True
+        expect.piece_ends = [expect.length - 1]
+    else:
+        expect.lines = []
