@@ -231,7 +231,8 @@ names are given without their ``test_`` prefix, and the unit benches by their fo
      - ``x1_config`` flush_under_traffic_and_resume, ``x1_fabric_faults``
        flush_with_writes_in_flight_and_snoops, flush_parks_outstanding_get_ownership
      - ``x4_reset`` flush_under_traffic_and_resume, ``x4_safety``
-       flush_with_writes_in_flight_and_snoops, ``x4_corner`` apply_during_flush
+       flush_with_writes_in_flight_and_snoops and flush_with_masters_stalled, ``x4_corner``
+       apply_during_flush
      - ctrl, wr flush, force
    * - forced ends and the link restart
      - ``x1_fabric_faults``

@@ -147,3 +147,44 @@ async def random_resets(dut, seed):
     env.check_memory()
     await env.fabric.wait_for(lambda: all(cpu.idle() for cpu in cpus), 30000, "CPU programs")
     await env.finish()
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def flush_with_masters_stalled(dut):
+    """The flush ends on the fabric side while port 2 holds its W data, port 3 holds BREADY and
+    port 1 holds RREADY. The AXI side then finishes at the masters' pace, and the writes whose
+    data came only after the flush are answered SLVERR."""
+    env = X4Env(dut, seed=803, backpressure=0, gaps=0)
+    await env.start()
+    rng = random.Random(803)
+    env.ports[2].w_source.pause = True
+    starved = [env.write(awid=number, addr=base_of(2) + 0x1000 * number,
+                         length=2 * BEATS_PER_LINE, port=2) for number in range(3)]
+    env.hold_ready(3, b=True)
+    env.hold_ready(1, r=True)
+    for number in range(6):
+        env.write(awid=number, addr=base_of(3) + 0x100 * number, length=BEATS_PER_LINE, port=3)
+    for number in range(4):
+        env.read(arid=number, addr=base_of(1) + 0x100 * number, length=2 * BEATS_PER_LINE, port=1)
+    traffic(env, rng, 20, 0, ports=[0])
+    await env.fabric.wait_for(lambda: int(dut.s2_aw_count.value) == 3, 500, "port 2's AW")
+    await ClockCycles(dut.clk, 300)
+
+    took = await env.flush()
+    dut._log.info("flush with three masters stalled took %d cycles (limit %d)", took, FLUSH_LIMIT)
+    if took > FLUSH_LIMIT:
+        env.error(f"flush took {took} cycles, the limit is {FLUSH_LIMIT}")
+    env.ports[2].w_source.pause = False
+    env.hold_ready(3, b=False)
+    env.hold_ready(1, r=False)
+    await env.wait_all()
+    for handle in starved:
+        if handle.bresp != bm.SLVERR:
+            env.error(f"write whose W data came after the flush answered "
+                      f"{bm.RESP_NAMES[handle.bresp]}, SLVERR expected")
+    await env.check_failed_domains()
+    await env.resume()
+    traffic(env, rng, 40, 0x20_0000)
+    await env.wait_all()
+    env.check_memory()
+    await env.finish()
