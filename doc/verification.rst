@@ -51,9 +51,9 @@ monitor samples every handshake on every port and compares it with the bridge mo
      - pin parity generation and per-transfer parity flips on AW, W and AR, parity checks on B
        and R, and flags for AXI rule breaks (B or R changed while stalled, busy in reset)
 
-Every test ends in the same way. It waits until every burst is answered and the fabric is idle,
-checks that the bridge owns no line and has no request, snoop or release-class message open at the
-home, checks that each expected fault code was reported within 16 cycles of its cause and that no
+Every test ends in the same way. It waits until every burst is answered. Unless the test expects a
+fatal fault, it then waits for the fabric to go idle and checks that the bridge owns no line and has
+no request, snoop or release-class message open at the home. It checks that each expected fault code was reported within 16 cycles of its cause and that no
 other code was, reads ``FAULT_STATUS`` and ``DOM_FAILED``, reads the harness flags, and runs the
 end checks of the write checkers. Assertions are on in both simulators, and an RTL assertion that
 fires fails the run of its module.
@@ -65,8 +65,8 @@ Running the tests
 top-level module of both variants, once on the simulator and once on Verilator. Each top-level module
 is also a make rule of its own (``make x4-test_x4_corner``). On Verilator the same rule runs with
 ``COCOTB_SIM=verilator X4_RESULTS=build/test/verilator``, and likewise for the one-port variant.
-Every test has its own fixed seed, and the design starts from a random two-state value drawn from
-the run's seed. A test that fails today stays in the suite and is listed in
+Every test has its own fixed seed, and the design starts from a random initial state drawn from the
+run's seed. A test that fails today stays in the suite and is listed in
 ``dv/known_failures.txt``, which the summary reports without failing the run.
 
 Invariants
@@ -85,8 +85,9 @@ and the home side at each write-line the home applies, and they know nothing of 
      - Each AW registers its line pieces, in AW order, under its domain key (port and ID, or port,
        or none in relaxed mode). At the end every domain's pieces must have reached the home in
        that order. A piece may be missing only if its burst was answered with an error before the
-       next written piece's AW. Each ordered write-line must carry the domain number the
-       specification gives and the next sequence number of that domain.
+       next written piece's AW. Each write-line must carry the domain number that the
+       specification gives and the ordered flag of its mode, and an ordered write-line the next
+       sequence number of its domain.
    * - no write response is returned before its write is visible
      - At each B handshake with OKAY, every line piece of that burst must already have been applied
        at the home, and applied rather than discarded as stale.
@@ -103,15 +104,17 @@ invariants_with_cpus_in_every_mode). The checkers take no shortcut for lines tha
 Only ``check_memory``, which compares the final home image with the model, leaves such lines out,
 and those tests check the CPUs' own bytes at the end instead.
 
-The tests with CPU caches on the DMA's lines are ``test_x1_fabric`` (all but home_error_status),
-``test_x1_stress``
-cpu_sees_buffer_before_flag, cpus_contend_for_dma_lines and random_soak, ``test_x1_reset``
-reset_with_snoops_outstanding and random_resets, ``test_x1_fabric_faults``
-flush_with_writes_in_flight_and_snoops and forced_end_cycles_the_link, ``test_x4_coherent``, and
-``test_x4_corner`` steal_behind_older_write, retry_bound_under_repeated_steals and
-reset_with_snoops_outstanding, and ``test_x4_safety`` flush_with_writes_in_flight_and_snoops and
-random_resets. On the four-port variant ``test_x4_coherent`` runs each port in each
-of the three domain modes in turn, with four CPUs and every port on the same lines.
+These tests have CPU caches on the DMA's lines:
+
+- ``test_x1_fabric``, all but home_error_status
+- ``test_x1_stress`` cpu_sees_buffer_before_flag, cpus_contend_for_dma_lines and random_soak
+- ``test_x1_reset`` reset_with_snoops_outstanding and random_resets
+- ``test_x1_fabric_faults`` flush_with_writes_in_flight_and_snoops and forced_end_cycles_the_link
+- ``test_x4_coherent``, which runs each port in each of the three domain modes in turn, with four
+  CPUs and every port on the same lines
+- ``test_x4_corner`` steal_behind_older_write, retry_bound_under_repeated_steals and
+  reset_with_snoops_outstanding
+- ``test_x4_safety`` flush_with_writes_in_flight_and_snoops and random_resets
 
 The checkers have one known weakness. A line that was never written is counted as written when a
 later line of its domain, merged into the same write-line, covers all of its bytes, because the
@@ -345,7 +348,7 @@ test's output folder.
    * - ``top.fabric.snoop_before_grant``
      - a snoop ahead of the bridge's grant, and with no grant in flight
    * - ``top.fabric.credit_exhausted``
-     - each outbound credit pool run dry
+     - each outbound pool (acquire, release, DAT out, SRSP) run dry
    * - ``top.fabric.read_data_first_beat``
      - read data arriving beat 0 first and beat 1 first
    * - ``top.fabric.link_down``
@@ -359,8 +362,8 @@ Unit benches
 
 The units with a bench of their own are the front end (fe), write engine (wr), read engine (rd),
 fabric port (fab), safety unit (safety), registers (regs), controller (ctrl) and the port arbiter of
-the four-port variant (port_arb). Each bench compares the unit with a model written in the bench
-and starts from a random two-state value. The write engine bench runs the tests listed in its
+the four-port variant (port_arb). Each bench is self-checking and starts from a random two-state
+value. The write engine bench runs the tests listed in its
 ``tests.txt``, and the others run one test each.
 
 The port arbiter bench checks the arbiter rules of the specification. Every entry leaves in the
