@@ -138,7 +138,8 @@ names are given without their ``test_`` prefix, and the unit benches by their fo
    * - reset, ports quiet in reset, access in the first cycle after reset (Clock, reset and
        variants)
      - ``x1_reset``
-     - ``x4_reset``, ``x4_corner`` reset_with_snoops_outstanding, ``x4_safety`` random_resets
+     - ``x4_reset``, ``x4_corner`` reset_with_snoops_outstanding and
+       reset_during_transfer_or_flush, ``x4_safety`` random_resets
      - fe, fab, ctrl, rd, wr reset
    * - INCR, WRAP and FIXED bursts, narrow and unaligned beats, lines and pieces (Bursts and lines)
      - ``x1_write``, ``x1_read``

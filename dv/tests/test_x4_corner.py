@@ -467,3 +467,48 @@ async def zero_cap_then_flush(dut, kind):
     await env.wait_all()
     env.check_memory()
     await env.finish()
+
+
+# RESET DURING A TRANSFER AND DURING A FLUSH
+@cocotb.parametrize(during=["transfer", "flush"])
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def reset_during_transfer_or_flush(dut, during):
+    """A reset while a transfer waits for a busy port, or while a flush waits for a held grant,
+    returns every register to its reset value and the bridge works at once."""
+    env = X4Env(dut, seed=410, backpressure=0, gaps=0)
+    await env.start()
+    held_line = base_of(1) + 0x3000
+    env.home.delay_next(OP_GRANT, held_line, 600)
+    held = env.write(awid=1, addr=held_line, length=BEATS_PER_LINE, port=1)
+    await env.fabric.wait_for(lambda: held.aw_cycle is not None, 500, "the held write's AW")
+    await env.reg_write(bm.port_reg(1, bm.REG_PORT_DMODE), bm.DMODE_RELAXED)
+    await env.reg_write(bm.port_reg(2, bm.REG_PORT_QOS), qos_value(**dict(QOS_RESET, weight=5)))
+    await env.reg_write(bm.REG_CMD, bm.CMD_APPLY)
+    expected_state = bm.STATE_RUN
+    if during == "flush":
+        await env.reg_write(bm.REG_CMD, bm.CMD_FLUSH)
+        env.model.enter_flush()
+        env.relax_outstanding()
+        expected_state = bm.STATE_FLUSH
+    state = await env.reg_read(bm.REG_STATE)
+    if state & 3 != expected_state:
+        env.error(f"STATE {state:#x} before the reset, state {expected_state} expected")
+    await ClockCycles(dut.clk, 50)
+
+    await env.reset(cycles=3)
+    state = await env.reg_read(bm.REG_STATE)
+    if state & 0xF3 != bm.STATE_RUN:
+        env.error(f"STATE {state:#x} after the reset, RUN with apply status IDLE expected")
+    for port in range(PORTS):
+        for active in (False, True):
+            mode = await env.reg_read(bm.port_reg(port, bm.REG_PORT_DMODE, active))
+            qos = await env.reg_read(bm.port_reg(port, bm.REG_PORT_QOS, active))
+            if mode != bm.DMODE_PER_ID or qos != qos_value(**QOS_RESET):
+                env.error(f"port {port} {'active' if active else 'shadow'} DMODE {mode} QOS "
+                          f"{qos:#x} after the reset")
+    for port in range(PORTS):
+        env.write(awid=3, addr=base_of(port) + 0x3100, length=BEATS_PER_LINE, port=port)
+        env.read(arid=3, addr=base_of(port) + 0x3100, length=BEATS_PER_LINE, port=port)
+    await env.wait_all()
+    env.check_memory()
+    await env.finish()
