@@ -420,18 +420,18 @@ async def reset_with_snoops_outstanding(dut):
 
 
 # A CAP OF ZERO MEETS A FLUSH
-@cocotb.parametrize(kind=["write", "read"])
+@cocotb.parametrize(cap=["wr_trk", "rd_trk", "wr_slot", "rd_slot"])
 @cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
-async def zero_cap_then_flush(dut, kind):
-    """Port 3's write or read tracker cap is 0, so its accepted bursts wait in front of the
-    engine. A flush must still answer them SLVERR, after which port 3 is idle and takes a new cap."""
+async def zero_cap_then_flush(dut, cap):
+    """One of port 3's caps is 0, so its accepted bursts of that kind wait in front of the engine.
+    A flush must still answer them SLVERR, after which port 3 is idle and takes a new cap."""
     env = X4Env(dut, seed=409, backpressure=0, gaps=0)
     await env.start()
     flits = FlitLog(env.fabric)
     capped = 3
     others = [port for port in range(PORTS) if port != capped]
-    zero = dict(wr_trk=0) if kind == "write" else dict(rd_trk=0)
-    await env.set_qos(capped, qos_value(**dict(QOS_RESET, **zero)))
+    kind = "write" if cap.startswith("wr") else "read"
+    await env.set_qos(capped, qos_value(**dict(QOS_RESET, **{cap: 0})))
     stuck = []
     for number in range(3):
         addr = base_of(capped) + 0x9000 + 64 * number
@@ -446,9 +446,9 @@ async def zero_cap_then_flush(dut, kind):
     await ClockCycles(dut.clk, 500)
     lines = {base_of(capped) + 0x9000 + 64 * number for number in range(3)}
     if any(handle.done.is_set() for handle in stuck):
-        env.error(f"a {kind} of the port with a {kind} tracker cap of 0 was answered")
+        env.error(f"a {kind} of the port with a {cap} cap of 0 was answered")
     if any(msg.line in lines for _, msg in flits.messages("req")):
-        env.error(f"a {kind} of the port with a {kind} tracker cap of 0 reached the fabric")
+        env.error(f"a {kind} of the port with a {cap} cap of 0 reached the fabric")
 
     took = await env.flush()
     dut._log.info("flush with %ss held by a cap of 0 took %d cycles", kind, took)
