@@ -37,8 +37,8 @@ class WriteRecord:
     """One write-line as the home handled it.
 
     status is "applied" (merged into memory), "stale" (sender was not the owner, discarded),
-    "failed" (answered with an injected error, not merged) or "poisoned" (data parity error seen on
-    arrival, not merged).
+    "failed" (answered with an injected error, not merged), "poisoned" (data parity error seen on
+    arrival, not merged) or "refused" (its ordered domain was refused earlier, not merged).
     """
 
     cycle: int
@@ -143,6 +143,7 @@ class HomeModel:
         self.swap_armed = set()
         self.swap_held = {}  # agent -> write-ack waiting to follow the next one
         self.ack_hold = {}  # agent -> write-acks kept back by hold_write_acks, in order
+        self.refusing = set()  # (agent, domain) of ordered domains refused until the agent's link drops
         self.trace = False
 
     # MEMORY
@@ -180,6 +181,9 @@ class HomeModel:
         port = self.ports[agent]
         waiting = [entry[1] for entry in port.inbound["rel"]]
         return {"txns": open_txns, "snoops": dict(port.snoops), "release": waiting}
+
+    def refused_domains(self, agent=BRIDGE):
+        return sorted(domain for source, domain in self.refusing if source == agent)
 
     def idle(self, agent=BRIDGE):
         pend = self.pending(agent)
@@ -314,6 +318,7 @@ class HomeModel:
         self.swap_held.pop(agent, None)
         if agent in self.ack_hold:
             self.ack_hold[agent] = []
+        self.refusing = {key for key in self.refusing if key[0] != agent}
 
         # Outstanding snoops count as RETURNED
         for tag, addr in list(port.snoops.items()):
@@ -440,10 +445,17 @@ class HomeModel:
         elif self._take_failure(OP_WR_ACK, addr, agent):
             status = "failed"
             line.owner = None
+        elif msg.ordered and (agent, msg.domain) in self.refusing:
+            status = "refused"
+            line.owner = None
         else:
             status = "applied"
             self.memory[addr] = merge_bytes(self.read_line(addr), data, msg.mask)
             line.owner = None
+
+        # Refusal of the rest of the domain (H11)
+        if msg.ordered and status != "applied":
+            self.refusing.add((agent, msg.domain))
         record = WriteRecord(
             self.now, agent, addr, msg.mask, bytes(data), msg.domain, msg.seq, msg.ordered, msg.txn, status)
         self.log.append(record)

@@ -402,3 +402,76 @@ def test_held_write_acks_leave_in_order_when_released():
     run(home, [bridge], now, 100)
     assert [msg.txn for _, msg in bridge.got(OP_WR_ACK)] == [7, 8]
     assert home.idle() and not home.errors
+
+
+def own_lines(home, bridge, lines, start=0):
+    for txn, line in enumerate(lines):
+        bridge.get_own(line, txn=txn)
+    now = run(home, [bridge], start, 70)
+    assert home.owned_lines() == sorted(lines)
+    bridge.now = now
+    return now
+
+
+def test_refused_write_line_refuses_the_rest_of_its_domain_until_link_down():
+    home = HomeModel()
+    bridge = Bridge(home)
+    lines = [0x2000 + 64 * number for number in range(6)]
+    old = [home.read_line(line) for line in lines]
+    now = own_lines(home, bridge, lines)
+    home.fail_next(OP_WR_ACK, lines[1])
+    bridge.write_line(lines[0], pattern(0), slot=0, domain=5, seq=0)
+    bridge.write_line(lines[1], pattern(1), slot=1, domain=5, seq=1)
+    bridge.write_line(lines[2], pattern(2), slot=2, domain=6, seq=0)
+    bridge.write_line(lines[3], pattern(3), slot=3, domain=5, seq=2)
+    bridge.write_line(lines[4], pattern(4), slot=4, domain=5, seq=3, ordered=False)
+    bridge.write_line(lines[5], pattern(5), slot=5, domain=5, seq=4)
+    now = run(home, [bridge], now, 100)
+
+    # Acknowledged in order, every later line of domain 5 with error status
+    acks = [(msg.txn, msg.err) for _, msg in bridge.got(OP_WR_ACK)]
+    assert acks == [(0, False), (1, True), (2, False), (3, True), (4, False), (5, True)]
+    assert [r.status for r in home.log] == ["applied", "failed", "applied", "refused", "applied", "refused"]
+    for number in (1, 3, 5):
+        assert home.read_line(lines[number]) == old[number]
+    for number in (0, 2, 4):
+        assert home.read_line(lines[number]) == pattern(number)
+    assert home.owned_lines() == [] and home.stale == 0
+    assert home.refused_domains() == [5]
+
+    # Another agent's write-line of the same domain number is not refused
+    cpu = CpuModel(home, 2)
+    cpu.write(lines[3], b"\x33")
+    cpu.writeback(lines[3])
+    now = run(home, [bridge, cpu], now, 200)
+    assert cpu.idle() and home.log[-1].agent == 2 and home.log[-1].status == "applied"
+
+    # The link drop ends the refusal
+    home.link_down(BRIDGE)
+    home.link_up(BRIDGE)
+    assert home.refused_domains() == []
+    now = own_lines(home, bridge, [lines[5]], now)
+    bridge.write_line(lines[5], pattern(0x55), slot=6, domain=5, seq=5)
+    run(home, [bridge], now, 100)
+    assert home.log[-1].status == "applied" and home.read_line(lines[5]) == pattern(0x55)
+    assert home.idle() and not home.errors
+
+
+def test_poisoned_and_stale_write_lines_start_a_refusal():
+    home = HomeModel()
+    bridge = Bridge(home)
+    lines = [0x3000 + 64 * number for number in range(4)]
+    now = own_lines(home, bridge, lines)
+    msg = Msg(OP_WR_LINE, txn=1, addr=lines[0], mask=FULL_MASK, domain=8, seq=0, ordered=True)
+    home.send(BRIDGE, msg, now)
+    for beat, half in enumerate(line_halves(pattern(1))):
+        home.receive_beat(BRIDGE, 1, beat, False, half, now, poisoned=beat == 1)
+    bridge.write_line(lines[1], pattern(2), slot=2, domain=8, seq=1)
+    bridge.write_line(0x3800, pattern(3), slot=3, domain=9, seq=0)
+    bridge.write_line(lines[2], pattern(4), slot=4, domain=9, seq=1)
+    bridge.write_line(lines[3], pattern(5), slot=5, domain=10, seq=0)
+    run(home, [bridge], now, 100)
+    assert [r.status for r in home.log] == ["poisoned", "refused", "stale", "refused", "applied"]
+    assert [msg.err for _, msg in bridge.got(OP_WR_ACK)] == [True, True, True, True, False]
+    assert home.refused_domains() == [8, 9]
+    assert home.owned_lines() == [] and home.stale == 1
