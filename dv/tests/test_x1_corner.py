@@ -570,11 +570,6 @@ async def fault_then_flag(dut, kind):
     if kind == "grant_error":
         env.home.delay_next(OP_GRANT, lines[2], 150)
         env.home.fail_next(OP_GRANT, lines[2])
-    if kind == "write_ack_error":
-        env.home.fail_next(OP_WR_ACK, lines[2])
-    if kind == "dat_out_data":
-        # The refused write-line matches no AXI write, so its sequence number is not counted
-        env.checkers.strict_seq = False
     data = env.write(awid=awid, addr=base, length=8, w_hold_after=4, **extra)
     await watched(env, lambda: len(env.home.log) >= 2, 2000, "lines 0 and 1 at the home")
 
@@ -585,13 +580,6 @@ async def fault_then_flag(dut, kind):
         env.expect_fault(bm.FC_WBUF_PAR)
     elif kind == "grant_error":
         env.expect_fault(bm.FC_GRANT_ERR)
-    elif kind == "dat_out_data":
-        await env.reg_write(bm.REG_INJ_CTRL, (1 << 31) | (5 << 8) | 7)
-        env.expect_fault(14)
-        env.expect_fault(bm.FC_WACK_ERR)
-        env.fabric.expect_bad_parity("dato", 1)
-    elif kind == "write_ack_error":
-        env.expect_fault(bm.FC_WACK_ERR)
     elif kind == "flush":
         await env.flush()
     elif kind == "fatal_fault":
@@ -603,8 +591,6 @@ async def fault_then_flag(dut, kind):
         data.expect.lines = data.expect.lines[:2]
         env.model.failed.add(awid)
         env.error_domains.add(awid)
-    if kind in ("write_ack_error", "dat_out_data"):
-        data.expect.resp = {bm.SLVERR}
     env.release_w(data)
     flag = env.write(awid=awid, addr=flag_line, length=1, size=0, data=b"\x01")
     if refused:
@@ -613,14 +599,10 @@ async def fault_then_flag(dut, kind):
     await flag.wait()
     await env.wait_all()
 
-    if kind == "dat_out_data":
-        forget_refused_write_lines(env)
-
     check_lines_visible(env, data, 2, f"{kind}: lines written before the fault")
-    lost = lines[len(data.expect.lines):] if w_fault or refused else lines[2:3]
+    lost = lines[len(data.expect.lines):]
     applied = {record.line for record in env.home.log if record.status == "applied"}
-    if w_fault or refused:
-        never_written(env, set(lost) | {flag_line}, f"{kind}: a line of the failed domain")
+    never_written(env, set(lost) | {flag_line}, f"{kind}: a line of the failed domain")
     if flag_line in applied and not set(lost) <= applied:
         env.error(f"{kind}: the flag became visible while lines "
                   f"{[hex(line) for line in lost if line not in applied]} of the burst before it were not written")
@@ -667,11 +649,107 @@ async def fatal_fault_in_mid_burst_then_flag(dut):
     await fault_then_flag(dut, "fatal_fault")
 
 
+# A WRITE-LINE REFUSED AT THE HOME IN MID-BURST, THEN A FLAG
+async def refused_line_then_flag(dut, kind):
+    """The home refuses line 2 of a four-line burst after lines 0 and 1 were applied.
+
+    Under H11 it refuses every later write-line of the domain until the link goes down, so the flag
+    and a later burst end SLVERR, another ID goes on, a flush alone changes nothing, and after the
+    link restart at reset the domain writes again.
+    """
+    env = X1Env(dut, seed=320 + MID_BURST.index(kind), backpressure=0, gaps=0)
+    await env.start()
+    awid = 12
+    other_id = 13
+    base = 0x6A_0000
+    flag_line = 0x6A_8000
+    lines = [base + 64 * number for number in range(4)]
+    if kind == "write_ack_error":
+        env.home.fail_next(OP_WR_ACK, lines[2])
+    else:
+        # The poisoned write-line matches no AXI write, so its sequence number is not counted
+        env.checkers.strict_seq = False
+    data = env.write(awid=awid, addr=base, length=8, w_hold_after=4)
+    await watched(env, lambda: len(env.home.log) >= 2, 2000, "lines 0 and 1 at the home")
+    if kind == "dat_out_data":
+        await env.reg_write(bm.REG_INJ_CTRL, (1 << 31) | (5 << 8) | 7)
+        env.expect_fault(14)
+        env.fabric.expect_bad_parity("dato", 1)
+    env.expect_fault(bm.FC_WACK_ERR)
+
+    # The rest of the burst, the flag and a later burst of the domain, then another ID
+    env.release_w(data)
+    flag = env.write(awid=awid, addr=flag_line, length=1, size=0, data=b"\x01")
+    later = env.write(awid=awid, addr=base + 0x1000, length=4)
+    other = env.write(awid=other_id, addr=base + 0x2000, length=4)
+    other_flag = env.write(awid=other_id, addr=flag_line + 0x40, length=1, size=0, data=b"\x01")
+    data.expect.resp = {bm.SLVERR}
+    data.expect.lines = data.expect.lines[:2]
+    refused = {lines[3], flag_line}
+    for handle in (flag, later):
+        handle.expect.resp = {bm.SLVERR}
+        refused |= {line.line for line in handle.expect.lines}
+        handle.expect.lines = []
+    await env.wait_all()
+    if kind == "dat_out_data":
+        forget_refused_write_lines(env)
+
+    check_lines_visible(env, data, 2, f"{kind}: lines written before the refused line")
+    never_written(env, refused | {lines[2]}, f"{kind}: a line of the refused domain")
+    statuses = sorted(record.status for record in env.home.log if record.line in refused)
+    if statuses != ["refused"] * len(refused):
+        env.error(f"{kind}: the home handled the later lines of the domain as {statuses}, "
+                  f"{len(refused)} refused write-lines expected")
+    check_lines_visible(env, other, 2, f"{kind}: another ID")
+    check_bytes(env, flag_line + 0x40, 0, b"\x01", f"{kind}: flag of another ID")
+    if env.home.refused_domains() != [awid]:
+        env.error(f"{kind}: the home refuses domains {env.home.refused_domains()}, [{awid}] expected")
+    failed = await env.reg_read(bm.REG_DOM_FAILED_LO)
+    if failed:
+        env.error(f"{kind}: DOM_FAILED_LO {failed:#x}, a write-ack with error status fails no domain")
+    env.log.info("%s: BRESP data %s, flag %s, later %s, other ID %s and %s", kind, data.bresp, flag.bresp,
+                 later.bresp, other.bresp, other_flag.bresp)
+
+    # A flush and resume keep the link up, so the domain stays refused
+    await env.flush()
+    await env.wait_all()
+    await env.resume()
+    retry = env.write(awid=awid, addr=base + 0x3000, length=2)
+    retry.expect.resp = {bm.SLVERR}
+    retry_lines = {line.line for line in retry.expect.lines}
+    retry.expect.lines = []
+    await env.wait_all()
+    never_written(env, retry_lines, f"{kind}: a write of the domain after flush and resume")
+
+    # The reset takes the link down, and the domain writes again
+    downs = env.fabric.link.counts["link_down"]
+    await env.reset()
+    env.status_base = len(env.expected_faults)
+    if env.fabric.link.counts["link_down"] == downs:
+        env.error(f"{kind}: the link did not go down at reset")
+    if env.home.refused_domains():
+        env.error(f"{kind}: the home still refuses domains {env.home.refused_domains()} after the link restart")
+    start = len(env.home.log)
+    again = env.write(awid=awid, addr=base, length=8)
+    again_flag = env.write(awid=awid, addr=flag_line, length=1, size=0, data=b"\x02")
+    await env.wait_all()
+    check_lines_visible(env, again, 4, f"{kind}: the domain after the link restart")
+    check_bytes(env, flag_line, 0, b"\x02", f"{kind}: flag after the link restart")
+    order = [record.line for record in env.home.log[start:] if record.agent == 0]
+    if order != lines + [flag_line]:
+        env.error(f"{kind}: write-lines after the link restart reached the home as {[hex(x) for x in order]}")
+    env.log.info("%s: after the link restart BRESP %s and %s", kind, again.bresp, again_flag.bresp)
+    if kind == "dat_out_data":
+        forget_refused_write_lines(env)
+    env.check_memory()
+    await env.finish()
+
+
 @cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
 async def write_ack_error_in_mid_burst_then_flag(dut):
-    await fault_then_flag(dut, "write_ack_error")
+    await refused_line_then_flag(dut, "write_ack_error")
 
 
 @cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
 async def dat_out_data_parity_in_mid_burst_then_flag(dut):
-    await fault_then_flag(dut, "dat_out_data")
+    await refused_line_then_flag(dut, "dat_out_data")
