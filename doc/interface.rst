@@ -382,10 +382,23 @@ its burst is answered SLVERR. Lines committed before the failure stay. A failure
 line and every younger line of its domain, while older lines of the domain are still written.
 Software should clear a failed domain only after every open burst of that domain has had its B
 response, because a burst still open at the clear may be partly written. A burst of a failed domain that
-writes no byte (every strobe zero) is answered OKAY, because nothing of it can become visible. A
-write-ack with error status ends its line unwritten and makes its burst SLVERR, but does not mark the
-domain failed, because the lines behind it may already have left. A write-ack with error status
-cannot hold back lines that have already left the bridge.
+writes no byte (every strobe zero) is answered OKAY, because nothing of it can become visible.
+
+A write-ack with error status ends its line unwritten, makes its burst SLVERR and logs
+``FC_WACK_ERR``, but does not mark the domain failed, because the lines behind it may already have
+left the bridge. The home keeps the order instead. Under H11 it refuses every later write-line of
+that domain and acknowledges each with error status, in write-line order. Each refused line
+therefore also ends unwritten, its burst is answered SLVERR and ``FC_WACK_ERR`` is logged again, so
+no write of the domain becomes visible behind the lost line.
+
+A refusal covers only the refused domain. Other domains, relaxed lines and reads go on, and in
+per-port strict mode the domain is the whole port. The home knows a domain only by its number, so
+the refusal also holds for lines that carry that number after a change of the port's mode. It lasts
+until the bridge's link goes down, so neither a flush with resume nor a write to ``DOM_FAILED``
+ends it. Software recovers with a flush and a link restart. It writes ``CMD.flush``, waits until
+every open burst has had its B response, and resets the bridge. The reset drops the link request,
+and the home clears the refusal with the rest of H8. A flush that ends by force cycles the link
+itself and so clears the refusal too, but a reset is then still needed to leave the safe state.
 
 Read path
 ---------
@@ -598,8 +611,9 @@ cycles, and the fabric must discard them. After a fabric-side drop the bridge lo
 Grant and write-ack flits may carry the line address or zero there, and the bridge ignores it. A
 grant with error status means the bridge did not get ownership. It sends nothing more for that
 request, the line ends unwritten, and its burst is answered SLVERR. A write-ack with error status
-means the line's bytes were not written, and its burst is answered SLVERR. A domain's sequence
-number is kept across a change of its port's mode.
+means the line's bytes were not written, and its burst is answered SLVERR. For a line of an ordered
+domain the home also refuses the rest of that domain under H11. A domain's sequence number is kept
+across a change of its port's mode.
 
 Conditions of use at the home
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -625,14 +639,26 @@ deadlock avoidance), scaled to 64-byte lines.
 - H7. Requests from one agent are applied in the order sent within each class, and a write-line from
   the owner is applied on arrival, so write-lines become visible in the order the bridge sends them.
 - H8. When the bridge's link goes down, the home discards half-received write-lines and unpaired data
-  beats, treats every snoop outstanding at the bridge as RETURNED, and clears the bridge as owner
-  everywhere.
-- H9. Write-acks to the bridge are returned in the order its write-lines were applied.
+  beats, treats every snoop outstanding at the bridge as RETURNED, clears the bridge as owner
+  everywhere, and ends every refusal of H11.
+- H9. Write-acks to the bridge are returned in the order its write-lines were applied or refused.
 - H10. A write-line whose data or data header arrives with a parity error is not merged and is
   acknowledged with error status.
+- H11. Once the home acknowledges an ordered write-line of the bridge (``ordered`` set) with error
+  status, whether stale under H4, refused under H10 or failed at the home, it refuses every later
+  ordered write-line from the bridge with the same domain. A refused write-line is not merged, ends
+  the bridge's ownership of its line as an applied one would, and is acknowledged with error status.
+  The refusal lasts until the bridge's link goes down. Write-lines with ``ordered`` clear neither
+  start a refusal nor are refused.
 
 H7 and H9 assume that the bridge's requests meet one ordering point, as with a single home. A fabric
-that interleaves addresses over several homes must keep that order across them.
+that interleaves addresses over several homes must keep that order across them, and H11 then
+applies across them too.
+
+The bridge sends the write-lines of a domain without waiting for their write-acks, so once a
+write-line has been refused the ones behind it are already on their way. H11 is what keeps writes
+of an ordered domain visible in AW order when the home refuses a line. With a home that does not
+keep H11, that order holds only as long as no write-line of the domain is refused.
 
 Snoops
 ~~~~~~
