@@ -7,7 +7,8 @@ handling around them, and the credit and flow budgets. Each was worked through t
 concrete cases before design work started: operations meeting on one line or one resource, full
 queues, faults and resets in mid-operation, and the budgets recomputed. Every fault below was shown
 with a failing case and the architecture was changed. A second pass over the changed architecture
-found six more cases, and the two protocol models added their own.
+found six more cases, a top-level test found a seventh, and the two protocol models added their
+own.
 
 The test column names the test or run that exercises the case. A test's result is in the test
 summary, and a failing one is in the known-issues list. "Planned" marks a test that the
@@ -176,6 +177,20 @@ Second review
        owned.
      - ``test_x1_fabric`` fabric_link_drop, ``test_x1_fabric_faults`` link_down_long_flush,
        message model run
+   * - S7. A four-line write on one ID in per-ID mode has lines 0 and 1 at the home when line 2
+       comes back with a write-ack error, or its DAT out data arrives with a parity error and the
+       home refuses it under H10. Line 3 and a one-byte flag written right behind have already left
+       the bridge and are applied, so the flag gets B OKAY and becomes visible over the lost line.
+     - high
+     - Home rule H11. After it refuses an ordered write-line the home refuses every later
+       write-line of that domain, with error status and in order, until the bridge's link goes
+       down. Each of those lines ends unwritten with SLVERR, other domains go on, and software
+       recovers with a flush and a link restart. The bridge is unchanged, because holding each
+       write-line until the previous write-ack returns would cost the throughput target.
+     - ``test_x1_corner`` write_ack_error_in_mid_burst_then_flag,
+       dat_out_data_parity_in_mid_burst_then_flag, home model unit tests
+       test_refused_write_line_refuses_the_rest_of_its_domain_until_link_down and
+       test_poisoned_and_stale_write_lines_start_a_refusal
 
 Protocol models
 ---------------
