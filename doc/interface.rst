@@ -882,9 +882,11 @@ and entries of different ports interleave.
      - the burst's first piece is sent
      - the RLAST handshake
 
-A cap of 0 stops that kind of traffic on the port. The reset caps are each pool divided by the number
-of ports, so a port whose master holds BREADY or RREADY low cannot stop the others. Caps that sum to
-more than a pool are accepted, but then no longer protect the other ports.
+A cap of 0 stops that kind of traffic on the port until a flush. From the start of a flush until
+resume a cap of 0 acts as 1, so the bursts it held reach the engines and are answered SLVERR. The
+reset caps are each pool divided by the number of ports, so a port whose master holds BREADY or
+RREADY low cannot stop the others. Caps that sum to more than a pool are accepted, but then no
+longer protect the other ports.
 
 An apply requested during a flush or in the safe state is rejected (``APPLY_REJECTED``) and changes
 nothing. A flush that starts during a transfer aborts it (``APPLY_ABORTED``) and no port's active
@@ -896,7 +898,9 @@ Flush and safe state
 A fatal fault or ``CMD.flush`` starts a flush:
 
 1. Every port stops accepting AW and AR. W data of accepted bursts is still taken, and its lines end
-   SLVERR without taking a tracker. Lines already in the commit pipeline are still written.
+   SLVERR without taking a tracker. Lines already in the commit pipeline are still written. On the
+   four-port variant a read piece that the port arbiter sends from this point on ends SLVERR
+   without a read-once, because a cap can hold it back until after the flush is complete.
 2. Trackers that have not committed end without writing. Owned lines are released, outstanding
    get-ownerships are released once granted, and lines not yet requested are dropped. Committed lines
    wait for their write-ack and read trackers wait for their data. Releases and write-lines waiting

@@ -348,6 +348,7 @@ module ckb_iob_core
         .clk_i           (clk_i),
         .rst_ni          (rst_n),
         .qos_i           (qos),
+        .flush_i         (flush),
         .fe_wline_valid_i(fe_wline_valid),
         .fe_wline_ready_o(fe_wline_ready),
         .fe_wline_i      (fe_wline),

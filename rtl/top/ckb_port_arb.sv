@@ -8,6 +8,7 @@ module ckb_port_arb
     input logic                    clk_i,
     input logic                    rst_ni,
     input ckb_qos_t [NumPorts-1:0] qos_i,
+    input logic                    flush_i, // flush or safe state
 
     // WRITE ENTRIES
     input  logic       [NumPorts-1:0] fe_wline_valid_i,
@@ -41,6 +42,31 @@ module ckb_port_arb
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_weight
     assign weight[p] = qos_i[p].weight;
+  end
+
+  // CAPS IN FORCE
+  // From a flush until resume a cap of 0 acts as 1. The entries it held must reach the engines,
+  // which end them SLVERR, and a cap of 1 still keeps a stalled port from filling a pool.
+  ckb_qos_t [NumPorts-1:0] cap;
+
+  always_comb begin
+    cap = qos_i;
+    if (flush_i) begin
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        if (qos_i[p].wr_trk_cap == '0) begin
+          cap[p].wr_trk_cap = TrkW'(1);
+        end
+        if (qos_i[p].rd_trk_cap == '0) begin
+          cap[p].rd_trk_cap = TrkW'(1);
+        end
+        if (qos_i[p].wr_slot_cap == '0) begin
+          cap[p].wr_slot_cap = WrSlotW'(1);
+        end
+        if (qos_i[p].rd_slot_cap == '0) begin
+          cap[p].rd_slot_cap = (RdSlotW + 1)'(1);
+        end
+      end
+    end
   end
 
   // PIECE ENDS AT THE PINS
@@ -85,8 +111,8 @@ module ckb_port_arb
   logic wr_send;
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_wr_req
-    assign wr_req[p] = fe_wline_valid_i[p] && (wr_trk_q[p] < TrkCntW'(qos_i[p].wr_trk_cap)) &&
-        (!fe_wline_i[p].first || (wr_slot_q[p] < SlotCntW'(qos_i[p].wr_slot_cap)));
+    assign wr_req[p] = fe_wline_valid_i[p] && (wr_trk_q[p] < TrkCntW'(cap[p].wr_trk_cap)) &&
+        (!fe_wline_i[p].first || (wr_slot_q[p] < SlotCntW'(cap[p].wr_slot_cap)));
   end
 
   ckb_port_arb_wrr #(
@@ -146,8 +172,8 @@ module ckb_port_arb
   logic rd_send;
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_rd_req
-    assign rd_req[p] = fe_rline_valid_i[p] && (rd_trk_q[p] < TrkCntW'(qos_i[p].rd_trk_cap)) &&
-        (!fe_rline_i[p].first || (rd_slot_q[p] < SlotCntW'(qos_i[p].rd_slot_cap)));
+    assign rd_req[p] = fe_rline_valid_i[p] && (rd_trk_q[p] < TrkCntW'(cap[p].rd_trk_cap)) &&
+        (!fe_rline_i[p].first || (rd_slot_q[p] < SlotCntW'(cap[p].rd_slot_cap)));
   end
 
   ckb_port_arb_wrr #(
@@ -182,6 +208,18 @@ module ckb_port_arb
   end
 
   // READ OUTPUT SLICE
+  // A piece sent from a flush until resume ends SLVERR without a read-once. It may leave after
+  // the read engine has reported the flush done, and the safe state sends nothing to the fabric.
+  ckb_rline_t rd_piece;
+
+  always_comb begin
+    rd_piece = fe_rline_i[rd_gnt_idx];
+    if (flush_i && !rd_piece.err) begin
+      rd_piece.err  = 1'b1;
+      rd_piece.resp = AXI_RESP_SLVERR;
+    end
+  end
+
   ckb_skid #(
       .Width($bits(ckb_rline_t))
   ) u_rd_out (
@@ -189,7 +227,7 @@ module ckb_port_arb
       .rst_ni     (rst_ni),
       .in_valid_i (rd_gnt_valid),
       .in_ready_o (rd_out_ready),
-      .in_data_i  (fe_rline_i[rd_gnt_idx]),
+      .in_data_i  (rd_piece),
       .out_valid_o(rline_valid_o),
       .out_ready_i(rline_ready_i),
       .out_data_o (rline_o)
@@ -213,6 +251,13 @@ module ckb_port_arb
     `CKB_ASSERT(a_end_room, r_take_i[p] |-> end_push_ready[p])
     `CKB_ASSERT(a_end_known, r_done_i[p] |-> end_pop_valid[p])
     `CKB_ASSERT(a_last_ends_piece, (r_done_i[p] && r_done_last_i[p]) |-> end_at_pin[p])
+    `CKB_ASSERT(a_wr_zero_cap_stops,
+                (!flush_i && ((qos_i[p].wr_trk_cap == '0) || (fe_wline_i[p].first &&
+                 (qos_i[p].wr_slot_cap == '0)))) |-> !wr_gnt[p])
+    `CKB_ASSERT(a_rd_zero_cap_stops,
+                (!flush_i && ((qos_i[p].rd_trk_cap == '0) || (fe_rline_i[p].first &&
+                 (qos_i[p].rd_slot_cap == '0)))) |-> !rd_gnt[p])
+    `CKB_COVER(c_zero_cap_lifted, flush_i && (wr_gnt[p] || rd_gnt[p]) && (cap[p] != qos_i[p]))
   end
   `CKB_ASSERT_HANDSHAKE(a_wline, wline_valid_o, wline_ready_i, wline_o)
   `CKB_ASSERT_HANDSHAKE(a_rline, rline_valid_o, rline_ready_i, rline_o)

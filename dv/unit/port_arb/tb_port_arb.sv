@@ -23,6 +23,7 @@ module tb_port_arb;
 
   // DUT
   ckb_qos_t [NumPorts-1:0] qos;
+  logic flush;
   logic [NumPorts-1:0] fe_wline_valid;
   logic [NumPorts-1:0] fe_wline_ready;
   ckb_wline_t [NumPorts-1:0] fe_wline;
@@ -49,6 +50,7 @@ module tb_port_arb;
       .clk_i           (clk),
       .rst_ni          (rst_ni),
       .qos_i           (qos),
+      .flush_i         (flush),
       .fe_wline_valid_i(fe_wline_valid),
       .fe_wline_ready_o(fe_wline_ready),
       .fe_wline_i      (fe_wline),
@@ -160,7 +162,13 @@ module tb_port_arb;
         fe_wline_valid[p] <= 1'b0;
       end
       if (fe_rline_valid[p] && fe_rline_ready[p]) begin
-        rd_exp[p].push_back(fe_rline[p]);
+        ckb_rline_t piece;
+        piece = fe_rline[p];
+        if (flush && !piece.err) begin
+          piece.err  = 1'b1;
+          piece.resp = AXI_RESP_SLVERR;
+        end
+        rd_exp[p].push_back(piece);
         fe_rline_valid[p] <= 1'b0;
       end
     end
@@ -308,14 +316,19 @@ module tb_port_arb;
   int rd_seq[$];
   logic record;
 
+  // During a flush a cap of 0 counts as 1
+  function automatic int cap_of(int value);
+    return (flush && value == 0) ? 1 : value;
+  endfunction
+
   function automatic logic wr_eligible(int p);
-    return fe_wline_valid[p] && (wr_entries[p] < int'(qos[p].wr_trk_cap)) &&
-        (!fe_wline[p].first || (wr_bursts[p] < int'(qos[p].wr_slot_cap)));
+    return fe_wline_valid[p] && (wr_entries[p] < cap_of(int'(qos[p].wr_trk_cap))) &&
+        (!fe_wline[p].first || (wr_bursts[p] < cap_of(int'(qos[p].wr_slot_cap))));
   endfunction
 
   function automatic logic rd_eligible(int p);
-    return fe_rline_valid[p] && (rd_pieces[p] < int'(qos[p].rd_trk_cap)) &&
-        (!fe_rline[p].first || (rd_bursts[p] < int'(qos[p].rd_slot_cap)));
+    return fe_rline_valid[p] && (rd_pieces[p] < cap_of(int'(qos[p].rd_trk_cap))) &&
+        (!fe_rline[p].first || (rd_bursts[p] < cap_of(int'(qos[p].rd_slot_cap))));
   endfunction
 
   always @(posedge clk) begin
@@ -554,12 +567,60 @@ module tb_port_arb;
     end
   endtask
 
+  // One cap of the last port is 0, so its entries of that kind wait. They must move once the
+  // flush begins, and the other ports must run throughout.
+  task automatic zero_cap_phase(string what, int which);
+    int held;
+    int caps [4];
+    held = NumPorts - 1;
+    for (int p = 0; p < NumPorts; p++) set_qos(p, 1, 12, 12, 24, 16);
+    caps = '{12, 12, 24, 16};
+    caps[which] = 0;
+    set_qos(held, 2, caps[0], caps[1], caps[2], caps[3]);
+    source_rate = 80;
+    sink_rate = 70;
+    check_work = 1'b0;
+    life_min = 1;
+    life_max = 20;
+    alloc_rate = 80;
+    resp_max = 20;
+    for (int p = 0; p < NumPorts; p++) begin
+      pin_rate[p] = 70;
+      add_write_bursts(p, 20, 3);
+      add_read_bursts(p, 20, 3);
+    end
+    cycles(1500);
+    if ((which == 0 || which == 2) && wr_grants[held] != 0) begin
+      $error("%s: %0d write entries of a port with a write cap of 0 were taken", what,
+             wr_grants[held]);
+      errors++;
+    end
+    if ((which == 1 || which == 3) && rd_grants[held] != 0) begin
+      $error("%s: %0d read pieces of a port with a read cap of 0 were taken", what,
+             rd_grants[held]);
+      errors++;
+    end
+    for (int p = 0; p < held; p++) begin
+      if (!port_drained(p)) begin
+        $error("%s: port %0d did not finish beside the capped port", what, p);
+        errors++;
+      end
+    end
+    @(negedge clk);
+    flush = 1'b1;
+    drain(what);
+    @(negedge clk);
+    flush = 1'b0;
+    clear_grants();
+  endtask
+
   initial begin
     int weights_a[NumPorts];
     int weights_b[NumPorts];
     errors = 0;
     capped_seen = 0;
     record = 1'b0;
+    flush = 1'b0;
     check_work = 1'b0;
     b_hold = '0;
     r_hold = '0;
@@ -600,6 +661,11 @@ module tb_port_arb;
     held_port_phase("BREADY held", 1'b1, 1'b0);
     held_port_phase("RREADY held", 1'b0, 1'b1);
     random_phase(24);
+    clear_grants();
+    zero_cap_phase("zero write tracker cap then flush", 0);
+    zero_cap_phase("zero read tracker cap then flush", 1);
+    zero_cap_phase("zero write burst slot cap then flush", 2);
+    zero_cap_phase("zero read burst slot cap then flush", 3);
     if (capped_seen == 0) begin
       $error("no port was ever held back by a cap");
       errors++;
