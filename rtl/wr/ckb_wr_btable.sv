@@ -460,10 +460,14 @@ module ckb_wr_btable
   `include "ckb_assert.svh"
   // The linter takes the disable clause of these assertions for a synchronous use of the reset
   // verilator lint_off SYNCASYNCNET
+  // The payload is declared outside the loop. Verilator 5.052 takes the past value of a signal
+  // declared inside a generate loop from the loop's first pass, so ports 1 to 3 were compared
+  // with port 0.
+  logic [NumPorts-1:0][AxiIdW+1:0] b_payload;
+
   for (genvar p = 0; p < NumPorts; p++) begin : g_port_sva
-    logic [AxiIdW+1:0] b_payload;
-    assign b_payload = {b_id_o[p], b_resp_o[p]};
-    `CKB_ASSERT_HANDSHAKE(a_b_hs, b_valid_o[p], b_ready_i[p], b_payload)
+    assign b_payload[p] = {b_id_o[p], b_resp_o[p]};
+    `CKB_ASSERT_HANDSHAKE(a_b_hs, b_valid_o[p], b_ready_i[p], b_payload[p])
     `CKB_ASSERT(a_b_acked,
                 b_valid_o[p] |-> ((open_q[b_slot_q[p]] == '0) && (wacks_q[b_slot_q[p]] == '0)))
   end
