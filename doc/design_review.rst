@@ -343,3 +343,32 @@ Model findings
      - None needed. The architecture already makes every wait point to an older tracker, and the
        cycle model's liveness check fails as soon as a wait also counts a younger one.
      - cycle model run. Top level not yet covered
+
+Four-port tests
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - F1. One of a port's caps is 0 and bursts of that kind wait in front of the engines when a
+       flush starts. The flush completes, but the bursts stay behind the cap and are never
+       answered, so the flush neither ends nor errors them.
+     - high
+     - From the start of a flush until resume a cap of 0 acts as 1 in the port arbiter. A read
+       piece that the arbiter sends in that time ends SLVERR without a read-once, because with a
+       small cap it can leave after the read engine has reported the flush done.
+     - ``test_x4_corner`` zero_cap_then_flush (each of the four caps), unit test ``port_arb``
+       (zero-cap phases)
+   * - F2. Verilator stopped at the burst table's B stability check of port 3 while BREADY was
+       low, although the B at the pins and inside the table stayed the same. Verilator 5.052 takes
+       the past value of a signal declared inside a generate loop from the loop's first pass, so
+       ports 1 to 3 were compared with port 0.
+     - low
+     - The checked payload is declared outside the loop. The check itself is unchanged, and no
+       other past-value check in the RTL reads a signal declared inside a generate loop.
+     - ``test_x4_stall`` bready_held_with_three_ids and ``test_x4_safety`` on Verilator

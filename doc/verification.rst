@@ -371,7 +371,9 @@ The port arbiter bench checks the arbiter rules of the specification. Every entr
 order its port offered it, no entry is taken over a cap, an eligible port is granted whenever the
 engines are ready, each port takes its weight in every run of grants while all ports request (a
 weight of 0 acting as 1), and with one port's BREADY or RREADY held low the other ports finish
-their traffic while the held port stops at its slot caps.
+their traffic while the held port stops at its slot caps. With each of the last port's four caps
+set to 0 in turn, the bench checks that no entry of that kind is taken until a flush, and that the
+flush lets them through, with every read piece marked SLVERR.
 
 Protocol models
 ---------------
