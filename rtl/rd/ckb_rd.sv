@@ -127,6 +127,20 @@ module ckb_rd
 
   assign rline_ready_o = in_ready && alive_q;
 
+  // FLUSH MARK
+  // A piece taken from the start of a flush ends SLVERR without a read-once. The front end can
+  // still deliver pieces of bursts taken before the flush after this engine has reported the flush
+  // done, and the safe state must not reach the fabric.
+  ckb_rline_t taken;
+
+  always_comb begin
+    taken = piece;
+    if (flush_q && !piece.err) begin
+      taken.err  = 1'b1;
+      taken.resp = AXI_RESP_SLVERR;
+    end
+  end
+
   // READ BURST SLOTS
   logic [NumRdSlot-1:0] slot_busy_q, slot_busy_d;
   logic [   PortW-1:0] slot_port_q     [NumRdSlot];
@@ -205,7 +219,7 @@ module ckb_rd
   logic [  TrkW-1:0] trk_idx;
   logic              issue_push_ready;
 
-  assign free_mask = piece.err ? free_any : free_read;
+  assign free_mask = taken.err ? free_any : free_read;
 
   always_comb begin
     trk_free = 1'b0;
@@ -219,7 +233,7 @@ module ckb_rd
   end
 
   assign piece_take = piece_valid && trk_free && (!piece.first || slot_free_any) &&
-      (piece.err || issue_push_ready);
+      (taken.err || issue_push_ready);
 
   // READ-ONCE ISSUE
   issue_t issue_in;
@@ -231,7 +245,7 @@ module ckb_rd
   assign issue_in.trk = trk_idx;
   assign issue_in.laddr = piece.laddr;
   assign issue_in.apar = piece.apar;
-  assign issue_push = piece_take && !piece.err && !force_q;
+  assign issue_push = piece_take && !taken.err && !force_q;
 
   // A forced end empties the queue, so read-onces not yet sent never reach the fabric.
   // Occupancy output unused
@@ -312,7 +326,7 @@ module ckb_rd
       .rst_ni         (rst_ni),
       .alloc_i        (piece_take),
       .alloc_trk_i    (trk_idx),
-      .alloc_piece_i  (piece),
+      .alloc_piece_i  (taken),
       .alloc_slot_i   (piece_slot),
       .free_any_o     (free_any),
       .free_read_o    (free_read),
@@ -519,14 +533,15 @@ module ckb_rd
   assign fault_o[0] = rob_fault_q;
 
   // FLUSH STATUS
-  // A piece still in the input slice can issue a read-once, so it holds the flush open.
+  // Pieces that wait for a tracker do not hold the flush open. They will end SLVERR without
+  // fabric traffic, and a tracker may stay busy for as long as the master holds RREADY low.
   logic flush_done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flush_done_q <= 1'b0;
     end else begin
-      flush_done_q <= flush_q && !waiting && !piece_valid;
+      flush_done_q <= flush_q && !waiting;
     end
   end
 
@@ -539,6 +554,7 @@ module ckb_rd
   `CKB_ASSERT(a_acq_stable, (acq_valid_o && !acq_ready_i) |=> $stable(acq_flit_o) || force_q)
   `CKB_ASSERT(a_slot_first, piece_take && piece.first |-> !slot_busy_q[slot_free_idx])
   `CKB_ASSERT(a_slot_open, piece_take && !piece.first |-> slot_busy_q[piece_slot])
+  `CKB_ASSERT(a_no_issue_in_flush, flush_q |-> !issue_push)
   `CKB_ASSERT_KNOWN(a_out_known, {r_valid_o, acq_valid_o, fault_o[0].valid, fault_o[1].valid})
   `CKB_COVER(c_row_reuse, beat_issue[0] && !beat_read[0] && !beat_info[0].zero)
   `CKB_COVER(c_read_contention, $countones(read_req) > 1)

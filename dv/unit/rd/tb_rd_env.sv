@@ -855,6 +855,34 @@ module tb_rd_env
     check_count("faults from late data in traffic", proto_faults, 0);
   endtask
 
+  // Pieces taken in a flush end SLVERR with zero data and send no read-once. Every tracker is
+  // first taken by a piece whose R beats are held, so most flush pieces wait for a tracker while
+  // the engine already reports the flush done.
+  task automatic flush_mark_phase();
+    int unsigned sent;
+    r_ready_pct = 0;
+    make_bursts(NumTrk, SHAPE_LINE, IdsPerPort, 0, 1'b0);
+    while (pieces.size() != 0) @(posedge clk);
+    repeat (400) @(posedge clk);
+    flush = 1'b1;
+    sent  = acq_count;
+    for (int unsigned i = 0; i < 24; i++) begin
+      make_piece(rand_range(0, NumPorts - 1), rand_range(0, IdsPerPort - 1), 1'b1, 1'b1, 1'b1,
+                 AXI_RESP_SLVERR, SHAPE_RANDOM, 1'b0);
+      pieces[$].err  = 1'b0;
+      pieces[$].resp = AXI_RESP_OKAY;
+    end
+    repeat (40) @(posedge clk);
+    if (!flush_done) begin
+      $error("flush not done while pieces wait for a tracker behind held R beats");
+      errors++;
+    end
+    r_ready_pct = 85;
+    drain("pieces taken in a flush");
+    check_count("read-onces in the flush", acq_count - sent, 0);
+    flush = 1'b0;
+  endtask
+
   // SEQUENCE
   initial begin
     done_o = 1'b0;
@@ -894,6 +922,7 @@ module tb_rd_env
     inject_phase(rand_range(0, RowBitsUsed - 1));
     check_count("unexpected timeouts", timeout_faults, 0);
     force_traffic_phase();
+    flush_mark_phase();
     capacity_phase();
     reset_phase();
 
