@@ -387,3 +387,31 @@ Four-port tests
      - The checked payload is declared outside the loop. The check itself is unchanged, and no
        other past-value check in the RTL reads a signal declared inside a generate loop.
      - ``test_x4_stall`` bready_held_with_three_ids and ``test_x4_safety`` on Verilator
+
+One-port tests
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - O1. A 16-line AR is taken in the last cycle before ``CMD.flush`` stops acceptance, with the
+       engines idle. Its first piece reaches the read engine about seven cycles later, after the
+       engine has reported its part of the flush done, and all 16 read-onces leave in the safe
+       state. The one-port variant has no port arbiter to mark the pieces.
+     - high
+     - The read engine ends every piece that it takes from the start of a flush SLVERR without a
+       read-once, on both variants. This also covers pieces still being split from a burst taken
+       before the flush and pieces waiting for a tracker.
+     - ``test_x1_rdflush`` burst_taken_as_the_flush_starts, unit test ``rd`` (flush pieces phase)
+   * - O2. Every read tracker holds returned data while the master keeps RREADY low, and pieces of
+       taken bursts wait for a tracker when a flush starts. The read engine counted a waiting piece
+       as outstanding, so the flush never completed, not even after the flush limit.
+     - high
+     - A piece that waits for a tracker no longer holds the flush open, because it will end SLVERR
+       without fabric traffic. Only read trackers that wait for data do.
+     - ``test_x1_rdflush`` flush_with_rready_held_low, unit test ``rd`` (flush pieces phase)

@@ -924,9 +924,11 @@ Flush and safe state
 A fatal fault or ``CMD.flush`` starts a flush:
 
 1. Every port stops accepting AW and AR. W data of accepted bursts is still taken, and its lines end
-   SLVERR without taking a tracker. Lines already in the commit pipeline are still written. On the
-   four-port variant a read piece that the port arbiter sends from this point on ends SLVERR
-   without a read-once, because a cap can hold it back until after the flush is complete.
+   SLVERR without taking a tracker. Lines already in the commit pipeline are still written. A read
+   piece that has not taken a read tracker ends SLVERR without a read-once, because the front end
+   can still be splitting a burst accepted earlier, and on the four-port variant a cap can hold a
+   piece back, until after the flush is complete. Such a burst can return OKAY beats and then
+   SLVERR beats.
 2. Trackers that have not committed end without writing. Owned lines are released, outstanding
    get-ownerships are released once granted, and lines not yet requested are dropped. Committed lines
    wait for their write-ack and read trackers wait for their data. Releases and write-lines waiting
@@ -940,8 +942,10 @@ A fatal fault or ``CMD.flush`` starts a flush:
 5. Every affected burst is answered SLVERR unless all its lines were written and acknowledged.
 
 The flush limit is counted from the cycle the bridge enters the flush, and a limit of zero forces the
-end at once. The flush is complete when no tracker but a parked one is busy, no ownership is held and nothing is
-outstanding on the fabric. It completes within 4,000 cycles. The bridge is then in the safe state.
+end at once. The flush is complete when no write tracker but a parked one is busy, no read tracker
+waits for data, no ownership is held and nothing is outstanding on the fabric. Read data and pieces
+that wait for RREADY do not hold it open. It completes within 4,000 cycles. The bridge is then in
+the safe state.
 Ports accept requests again and answer each with SLVERR (every R beat, and one B per write burst after
 its W data) without fabric traffic, and snoops are still answered. Remaining W beats of earlier bursts
 are consumed and those bursts are answered at the pace the master sets.
