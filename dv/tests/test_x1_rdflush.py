@@ -112,6 +112,11 @@ async def flush_with_long_bursts_behind_busy_trackers(dut):
     took = await reach_safe(env, start)
     await env.wait_all(timeout_cycles=8000)
     check_quiet_in_safe(env, flits, watch, "long bursts")
+    # Every tracker was busy when the flush began, so no piece took one before it
+    during = read_onces_after(flits, watch.flush_cycle or 0)
+    if during:
+        env.error(f"long bursts: {len(during)} read-onces left during the flush, the first at cycle "
+                  f"{during[0][0]}")
     check_whole(env, short + long, "long bursts")
     okay = sum(resp == bm.OKAY for handle in long for resp in handle.rresp)
     dut._log.info("%d of 12 bursts of 16 lines taken behind %d read-onces: flush at %s, safe "
