@@ -1,0 +1,9 @@
+# Layout runs the stock OpenROAD flow scripts with the router as their
+# OpenROAD, and takes the netlist of synthesis as it is.
+PNR_EXE ?= $(shell command -v $(PNR))
+
+# $(call pnr_flow,CONFIG,NETLIST,WORKDIR,CORES,LOG): the whole flow of one
+# variant, from the netlist to the final report, in WORKDIR
+pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
+  PNR_ROOT=$(CURDIR) PNR_NETLIST=$(abspath $(2)) WORK_HOME=$(abspath $(3)) \
+  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(4) finish > $(5) 2>&1
