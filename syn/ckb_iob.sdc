@@ -23,9 +23,8 @@ set_load 3.9 [all_outputs]
 # RESET
 # The reset port and the asynchronous reset tree are false paths before
 # placement, because that tree is unbuffered until layout builds it and its
-# timing would only measure the missing buffers. Layout times recovery and
-# removal once the tree exists, so it sets RESET_TIMED to 1.
-if {![info exists ::env(RESET_TIMED)] || !$::env(RESET_TIMED)} {
-  set_false_path -from [get_ports rst_ni]
-  set_false_path -to [all_registers -async_pins]
-}
+# timing would only measure the missing buffers. Layout removes both
+# exceptions once placement has buffered the tree, so recovery and removal
+# are timed from clock tree synthesis on.
+set_false_path -from [get_ports rst_ni]
+set_false_path -to [all_registers -async_pins]
