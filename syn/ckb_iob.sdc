@@ -21,10 +21,14 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $input_ports
 set_load 3.9 [all_outputs]
 
 # RESET
-# The reset port and the asynchronous reset tree are false paths before
-# placement, because that tree is unbuffered until layout builds it and its
-# timing would only measure the missing buffers. Layout removes both
-# exceptions once placement has buffered the tree, so recovery and removal
-# are timed from clock tree synthesis on.
+# The reset port is asynchronous to clk_i and drives only the reset
+# synchronizer, which releases the rest of the block two edges later, so
+# nothing is timed from it.
 set_false_path -from [get_ports rst_ni]
+
+# The asynchronous reset tree behind the synchronizer is a false path before
+# placement, because it is unbuffered until layout builds it and its timing
+# would only measure the missing buffers. Layout removes this exception once
+# placement has buffered the tree, so recovery and removal are timed from
+# clock tree synthesis on.
 set_false_path -to [all_registers -async_pins]

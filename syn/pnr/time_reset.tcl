@@ -1,5 +1,4 @@
-# Placement has buffered the reset net by now, so drop the false paths that
-# kept the unbuffered tree out of timing and let clock tree synthesis and the
-# repairs after it see recovery and removal.
-unset_path_exceptions -from [get_ports rst_ni]
+# Placement has buffered the reset tree by now, so drop the false path that
+# kept it out of timing and let clock tree synthesis and the repairs after it
+# see recovery and removal. The false path from the reset port stays.
 unset_path_exceptions -to [all_registers -async_pins]
