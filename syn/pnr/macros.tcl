@@ -8,6 +8,15 @@ set edge_gap 4.32   ;# from the core edge, um
 set column_gap 16.2 ;# between columns of one buffer, um
 set row_gap 5.4     ;# between macros of one column, um
 
+# The macro pins are short M4 stubs at the edge. With the pin edge at an
+# arbitrary offset the router reached some of them from an M5 track inside the
+# macro and left end-of-line faults against its M4 supply rails. The pin edge
+# is placed at a fixed offset in the common pitch of the M3 and M5 tracks,
+# chosen so that the M5 tracks lie alike in both orientations.
+set track_pitch 0.144
+set pin_edge_offset(MY) 0.044 ;# right edge, pins facing right
+set pin_edge_offset(R0) 0.124 ;# left edge, pins facing left
+
 # GEOMETRY
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
@@ -16,11 +25,14 @@ set core_lx [expr {double([$core xMin]) / $dbu}]
 set core_ly [expr {double([$core yMin]) / $dbu}]
 set core_ux [expr {double([$core xMax]) / $dbu}]
 set core_uy [expr {double([$core yMax]) / $dbu}]
-set site_width 0.054
 set row_height 0.27
 
 proc snap {value step} {
   return [expr {round($value / $step) * $step}]
+}
+
+proc snap_offset {value step offset} {
+  return [expr {round(($value - $offset) / $step) * $step + $offset}]
 }
 
 # GROUPS
@@ -42,7 +54,8 @@ foreach inst [$block getInsts] {
 # PLACEMENT
 # Each buffer fills columns from the core edge inward, centred vertically.
 proc place_group {insts side} {
-  global edge_gap column_gap row_gap core_lx core_ly core_ux core_uy site_width row_height
+  global edge_gap column_gap row_gap core_lx core_ly core_ux core_uy row_height
+  global track_pitch pin_edge_offset
   if {[llength $insts] == 0} {
     return
   }
@@ -66,11 +79,13 @@ proc place_group {insts side} {
     if {$side eq "left"} {
       set x [expr {$core_lx + $edge_gap + $column * ($width + $column_gap)}]
       set orient MY
+      set x [expr {[snap_offset [expr {$x + $width}] $track_pitch $pin_edge_offset(MY)] - $width}]
     } else {
       set x [expr {$core_ux - $edge_gap - $width - $column * ($width + $column_gap)}]
       set orient R0
+      set x [snap_offset $x $track_pitch $pin_edge_offset(R0)]
     }
-    set x [snap $x $site_width]
+    set x [format %.3f $x]
     set y [expr {$bottom + $row * $pitch}]
     place_macro -macro_name [$inst getName] -location [list $x $y] -orientation $orient
     incr index
