@@ -10,18 +10,15 @@ PNR_CORES ?= $(shell cores=$$(nproc); echo $$((cores < 4 ? cores : 4)))
 
 pnr: $(addprefix pnr-,$(PNR_VARIANTS))
 
-# The synthesis target fails on its own timing verdict, which layout
-# supersedes, so only a missing netlist stops layout here.
-$(SYN_OUT)/%/synth/netlist.ok:
-	@$(MAKE) --no-print-directory synth-$* || true
-	@test -f $(SYN_OUT)/$*/synth/ckb_iob_$*.v || { echo "pnr: synthesis wrote no netlist for $*"; exit 1; }
-	@touch $@
-
-# Each variant is laid out from scratch into build/pnr/VARIANT. The routed
-# netlist is results/asap7/VARIANT/base/6_final.v in that folder.
-pnr-%: $(SYN_OUT)/%/synth/netlist.ok
+# Each variant is synthesized afresh and laid out from scratch into
+# build/pnr/VARIANT. The routed netlist is results/asap7/VARIANT/base/6_final.v
+# in that folder. The synthesis target also fails on its own timing verdict,
+# which layout supersedes, so only a missing netlist stops layout here.
+pnr-%:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@test -f syn/pnr/$*/config.mk || { echo "pnr: no syn/pnr/$*/config.mk"; exit 1; }
+	@$(MAKE) --no-print-directory synth-$* SYNTH_THREADS=$(PNR_CORES) || test -f $(SYN_OUT)/$*/synth/ckb_iob_$*.v || \
+	  { echo "pnr: synthesis wrote no netlist for $*"; exit 1; }
 	@rm -rf $(PNR_OUT)/$*
 	@mkdir -p $(PNR_OUT)/$*
 	@date +%s > $(PNR_OUT)/$*/start
