@@ -42,23 +42,28 @@ cocotb_vl_init_build = $(if $(filter 1,$(COCOTB_RANDOM_INIT)),--x-assign unique 
 cocotb_vl_init_run = $(if $(filter 1,$(COCOTB_RANDOM_INIT)),+verilator+rand+reset+2 \
   +verilator+seed+$(COCOTB_SEED))
 
+# Line, branch and cover-property counts, written per run beside its results
+VL_COVERAGE ?= 1
+VL_COVERAGE_FLAGS = $(if $(filter 1,$(VL_COVERAGE)),--coverage-line --coverage-user)
+vl_coverage_file = $(if $(filter 1,$(VL_COVERAGE)),+verilator+coverage+file+$(1))
+
 # $(call cocotb_vl_build,TOP,FILELISTS,HARNESS,MDIR)
 cocotb_vl_build = $(VERILATOR) -cc --exe -Mdir $(4) --top-module $(1) --prefix Vtop -o Vtop \
   --vpi --public-flat-rw --assert --timescale $(COCOTB_TIMESCALE) -Wno-fatal -Wno-lint -Wno-style \
-  $(cocotb_vl_init_build) $(addprefix -f ,$(2)) $(3) $(COCOTB_SHARE)/lib/verilator/verilator.cpp \
+  $(VL_COVERAGE_FLAGS) $(cocotb_vl_init_build) $(addprefix -f ,$(2)) $(3) $(COCOTB_SHARE)/lib/verilator/verilator.cpp \
   -LDFLAGS "-Wl,-rpath,$(COCOTB_LIB_DIR) -L$(COCOTB_LIB_DIR) -lcocotbvpi_verilator" && \
   $(MAKE) -s -C $(4) -f Vtop.mk -j$(COCOTB_JOBS)
 
-# $(call cocotb_verilator,TOP,FILELISTS,HARNESS,DUT,MDIR)
-cocotb_verilator = $(5)/Vtop $(cocotb_vl_init_run)
+# $(call cocotb_verilator,TOP,FILELISTS,HARNESS,DUT,MDIR,OUTDIR)
+cocotb_verilator = $(5)/Vtop $(cocotb_vl_init_run) $(call vl_coverage_file,$(abspath $(6))/coverage.dat)
 
 # ONE TEST MODULE
 # $(call cocotb_run,TOP,FILELISTS,HARNESS,DUT,MODULE,OUTDIR,PYTHONPATH,MDIR)
 # Leaves OUTDIR/results.xml, OUTDIR/sim.log and OUTDIR/sim.rc. On Verilator the model must
 # already be built in MDIR by cocotb_vl_build.
-cocotb_run = mkdir -p $(6) && rm -f $(6)/results.xml $(6)/sim.rc && \
+cocotb_run = mkdir -p $(6) && rm -f $(6)/results.xml $(6)/sim.rc $(6)/coverage.dat && \
   { $(call cocotb_env,$(1),$(5),$(6),$(7)) \
-    $(if $(filter verilator,$(COCOTB_SIM)),$(call cocotb_verilator,$(1),$(2),$(3),$(4),$(8)), \
+    $(if $(filter verilator,$(COCOTB_SIM)),$(call cocotb_verilator,$(1),$(2),$(3),$(4),$(8),$(6)), \
       $(call cocotb_poppy,$(1),$(2),$(3),$(4))) > $(6)/sim.log 2>&1; echo $$? > $(6)/sim.rc; }
 
 # $(call cocotb_check,OUTDIR,NAME,RESULT): exits non-zero on any failure; writes PASS or FAIL lines
