@@ -48,9 +48,12 @@ VL_COVERAGE_FLAGS = $(if $(filter 1,$(VL_COVERAGE)),--coverage-line --coverage-u
 vl_coverage_file = $(if $(filter 1,$(VL_COVERAGE)),+verilator+coverage+file+$(1))
 
 # $(call cocotb_vl_build,TOP,FILELISTS,HARNESS,MDIR)
+# Functions are split at 1,000 statements, because the compiler spent minutes on one function of
+# 10,000 lines once the model counted coverage.
 cocotb_vl_build = $(VERILATOR) -cc --exe -Mdir $(4) --top-module $(1) --prefix Vtop -o Vtop \
   --vpi --public-flat-rw --assert --timescale $(COCOTB_TIMESCALE) -Wno-fatal -Wno-lint -Wno-style \
-  $(VL_COVERAGE_FLAGS) $(cocotb_vl_init_build) $(addprefix -f ,$(2)) $(3) $(COCOTB_SHARE)/lib/verilator/verilator.cpp \
+  --output-split-cfuncs 1000 $(VL_COVERAGE_FLAGS) $(cocotb_vl_init_build) $(addprefix -f ,$(2)) $(3) \
+  $(COCOTB_SHARE)/lib/verilator/verilator.cpp \
   -LDFLAGS "-Wl,-rpath,$(COCOTB_LIB_DIR) -L$(COCOTB_LIB_DIR) -lcocotbvpi_verilator" && \
   $(MAKE) -s -C $(4) -f Vtop.mk -j$(COCOTB_JOBS)
 
