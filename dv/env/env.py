@@ -991,3 +991,23 @@ class X1Env:
         folder = os.environ.get("CKB_TB_OUT")
         if folder:
             coverage_db.export_to_yaml(filename=os.path.join(folder, "coverage.yml"))
+
+
+# CORNER CASES
+# Every environment also watches for the corner cases of the requirements. The watcher is
+# attached after construction so that the environment classes stay as they are.
+from dv.env.corners import CornerCover  # noqa: E402
+
+
+def watch_corners(env_class):
+    build = env_class.__init__
+
+    def init(self, *args, **kwargs):
+        build(self, *args, **kwargs)
+        self.corners = CornerCover(self)
+
+    env_class.__init__ = init
+    return env_class
+
+
+watch_corners(X1Env)

@@ -568,3 +568,6 @@ class X4Env(x1.X1Env):
                 raise AssertionError(f"{sum(s.outstanding() for s in sides)} transactions not "
                                      f"done after {timeout_cycles} cycles: {pending[:8]}")
             await RisingEdge(self.dut.clk)
+
+
+x1.watch_corners(X4Env)
