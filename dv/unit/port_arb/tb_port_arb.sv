@@ -236,9 +236,9 @@ module tb_port_arb;
   end
 
   // Events due by now, at most one of a kind per port and cycle
-  function automatic logic take_due(ref int due[$]);
+  function automatic logic take_due(ref int due[$], input int at);
     foreach (due[i]) begin
-      if (due[i] <= now) begin
+      if (due[i] <= at) begin
         due.delete(i);
         return 1'b1;
       end
@@ -251,8 +251,8 @@ module tb_port_arb;
   always @(negedge clk) begin
     for (int p = 0; p < NumPorts; p++) begin
       logic pin_ready;
-      wr_trk_skip[p] <= take_due(skip_due[p]);
-      wr_trk_free[p] <= take_due(free_due[p]);
+      wr_trk_skip[p] <= take_due(skip_due[p], now);
+      wr_trk_free[p] <= take_due(free_due[p], now);
 
       // B waits at the pins until BREADY
       pin_ready = !b_hold[p] && pct(pin_rate[p]);
