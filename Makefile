@@ -14,6 +14,8 @@ UNITS := $(notdir $(wildcard dv/unit/*))
 SEED ?= 1
 JOBS ?= $(shell nproc)
 
+include dv/coverage.mk
+
 .PHONY: all lint test elab model mutants compile-x1 compile-x4 test-unit test-sw test-py test-top test-top-verilator clean
 
 all: lint test elab

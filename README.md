@@ -54,6 +54,17 @@ latches, loops and bad drivers, and `make mutants` runs the deliberate test bugs
 `dv/mutants/table.tsv` against the tests named there. A test that fails today stays in the suite and
 is listed in `dv/known_failures.txt`, which does not fail the run.
 
+`make coverage` measures line and branch coverage of the RTL on Verilator and checks the cover
+points. The Verilator runs of `make test` count their hits as they go, so the target reuses them
+while they are newer than every source and runs them again otherwise. It adds a Verilator run of
+every unit testbench, whose hits count toward the same source lines. Each variant is measured over
+the files of its own file list, from its own top-level runs and the unit runs, and must reach 90% of
+its lines and of its branches. A branch is an arm of an `if`, a `case` item or an arm of `?:`.
+The target also fails on a missing or unreadable coverage file and on a cover property or cocotb
+cover bin that no run hit, unless `dv/coverage_waivers.txt` lists it. That file holds every
+exclusion with its reason. The figures per unit are kept in `build/coverage/rtl.txt`, and the lines
+and branches never reached in `build/coverage/x1/missed.txt` and `x4/missed.txt`.
+
 `make synth` synthesizes both variants at the ASAP7 slow corner and times the netlists, and `make
 model` runs the two Murphi protocol models. Neither is part of CI.
 `make model` runs the two Murphi models under rumur and is not part of CI. The tools that run each
