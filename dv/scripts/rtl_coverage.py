@@ -93,9 +93,11 @@ def read_waivers(path):
         if not raw or raw.startswith("#"):
             continue
         fields = [field.strip() for field in raw.split(" | ")]
-        if fields[0].startswith("line ") and len(fields) == 3 and fields[2]:
-            lines.append({"file": fields[0][5:].strip(), "text": fields[1], "reason": fields[2],
-                          "where": f"{path}:{number}", "used": 0})
+        words = fields[0].split()
+        if words[0] == "line" and len(words) in (2, 3) and len(fields) == 3 and fields[2]:
+            lines.append({"file": words[-1], "variant": words[1] if len(words) == 3 else None,
+                          "text": fields[1], "reason": fields[2], "where": f"{path}:{number}",
+                          "used": 0})
         elif fields[0].startswith("cover ") and len(fields) == 2 and fields[1]:
             covers[fields[0][6:].strip()] = fields[1]
         else:
@@ -109,10 +111,12 @@ def source_lines(path, cache={}):
     return cache[path]
 
 
-def waived(waivers, path, line):
+def waived(waivers, variant, path, line):
     text = source_lines(path)
     content = text[line - 1] if 0 < line <= len(text) else ""
     for waiver in waivers:
+        if waiver["variant"] not in (None, variant):
+            continue
         if waiver["file"] == path and waiver["text"] in content:
             waiver["used"] += 1
             return True
@@ -143,7 +147,7 @@ def variant_figures(name, files, own, extra, waivers, out):
         if key[3] == "user":
             covers[(key[0], key[4])] += count
             continue
-        if waived(waivers, key[0], key[1]):
+        if waived(waivers, name, key[0], key[1]):
             waived_count += 1
             continue
         for line in lines:
