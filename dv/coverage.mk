@@ -48,7 +48,7 @@ coverage-unit:
 
 covbuild-%:
 	@mkdir -p $(COV_OUT)/unit/$*
-	@$(VERILATOR) --binary --timing --assert --output-split-cfuncs 1000 --build-jobs 2 \
+	@$(VERILATOR) --binary --timing --assert --output-split-cfuncs 1000 --output-groups 0 --build-jobs 2 \
 	  $(VL_COVERAGE_FLAGS) -Wno-fatal -Wno-lint -Wno-style --top-module tb_$* -Mdir $(COV_OUT)/unit/$*/model -o Vtb +incdir+rtl/common \
 	  -f dv/unit/$*/files.f > $(COV_OUT)/unit/$*/build.log 2>&1 || \
 	  { tail -20 $(COV_OUT)/unit/$*/build.log; exit 1; }
