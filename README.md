@@ -85,6 +85,9 @@ step, with their versions, are listed in `tools/README.rst`.
 | Hold slack, fast corner, before placement | 0 ps | -1.5 ps (288 macro data pins) | `make synth` |
 | Cells and area, one-port / four-port | | 218,242 cells, 34,378 um2 / 314,956 cells, 48,930 um2 | `make synth` |
 | Mutants killed (deliberate test bugs) | 30, at most 2 waived | 28, 2 waived as equivalent | `make mutants` |
+| Lines / branches reached, one-port RTL, 30 points excluded | 90% / 90% | 99.7% / 98.7% | `make coverage` |
+| Lines / branches reached, four-port RTL, 20 points excluded | 90% / 90% | 99.7% / 98.8% | `make coverage` |
+| Cover properties / cocotb cover bins hit | all, or listed | 18 of 18 / all but fault code 18 | `make coverage` |
 | Message model / cycle model, states explored | no error, no deadlock | 1,278,837 / 687,040 | `make model` |
 
 One 128-bit port carries at most 16 bytes per cycle, half of the fabric's rate, so the four-port
@@ -108,8 +111,7 @@ by reasoning or a probe.
   Layout, which inserts hold buffers, has not been run.
 - Layout (`make pnr`), the equivalence check of a netlist against the RTL and gate-level simulation
   are not built yet.
-- Line and branch coverage (`make coverage`) and the SymbiYosys proofs at four trackers (`make
-  formal`) are not built yet. The Murphi models cover the protocol and the write engine's pipeline
+- The SymbiYosys proofs at four trackers (`make formal`) are not built yet. The Murphi models cover the protocol and the write engine's pipeline
   only, and leave out what `doc/design_review.rst` lists.
 - Synthesis flags 29 reads of 48- and 96-entry arrays by 6- and 7-bit indexes. Whether every index
   stays in range has not been checked, so the netlist and the simulation may differ there.
@@ -125,5 +127,15 @@ by reasoning or a probe.
 - The write checker counts a line as written when a later line of its domain, merged into the same
   write-line, covers all of its bytes, even if the earlier line itself was never written.
 - WLAST is not checked against LEN, so a master whose WLAST disagrees with LEN is not flagged.
+- Fault code 18 (`FC_R_DATA_PAR`) is never raised, because no RTL checks R data parity at the pins,
+  so its cover bin stays empty (`make coverage`).
+- Verilator 5.052 never counts an `if` arm or `case` item of a function that ends in a `return`, and
+  it folds a function without arguments to a constant. The points of this kind are excluded in
+  `dv/coverage_waivers.txt` and have no line or branch figure.
+- The unit testbenches run on Verilator for coverage from a zeroed start state, not from the random
+  one they get on the simulator.
+- `make coverage` took 20 minutes with two jobs on a shared, heavily loaded machine, of which the
+  Verilator builds of the unit testbenches took 17. Its time on eight free cores has not been
+  measured.
 - The core assertion that no port accepts during reset can fire at the first edge on Verilator when
   the reset synchronizer starts low. The four-port environment sets the synchronizer first.
