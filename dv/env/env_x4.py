@@ -639,3 +639,5 @@ def reshape_last(env, handle, size=None, burst=None):
         expect.piece_ends = [expect.length - 1]
     else:
         expect.lines = []
+
+x1.watch_corners(X4Env)

@@ -54,6 +54,17 @@ latches, loops and bad drivers, and `make mutants` runs the deliberate test bugs
 `dv/mutants/table.tsv` against the tests named there. A test that fails today stays in the suite and
 is listed in `dv/known_failures.txt`, which does not fail the run.
 
+`make coverage` measures line and branch coverage of the RTL on Verilator and checks the cover
+points. The Verilator runs of `make test` count their hits as they go, so the target reuses them
+while they are newer than every source and runs them again otherwise. It adds a Verilator run of
+every unit testbench, whose hits count toward the same source lines. Each variant is measured over
+the files of its own file list, from its own top-level runs and the unit runs, and must reach 90% of
+its lines and of its branches. A branch is an arm of an `if`, a `case` item or an arm of `?:`.
+The target also fails on a missing or unreadable coverage file and on a cover property or cocotb
+cover bin that no run hit, unless `dv/coverage_waivers.txt` lists it. That file holds every
+exclusion with its reason. The figures per unit are kept in `build/coverage/rtl.txt`, and the lines
+and branches never reached in `build/coverage/x1/missed.txt` and `x4/missed.txt`.
+
 `make synth` synthesizes both variants at the ASAP7 slow corner and times the netlists, and `make
 model` runs the two Murphi protocol models. Neither is part of CI.
 `make model` runs the two Murphi models under rumur and is not part of CI. The tools that run each
@@ -74,6 +85,9 @@ step, with their versions, are listed in `tools/README.rst`.
 | Hold slack, fast corner, before placement | 0 ps | -1.5 ps (288 macro data pins) | `make synth` |
 | Cells and area, one-port / four-port | | 218,242 cells, 34,378 um2 / 314,956 cells, 48,930 um2 | `make synth` |
 | Mutants killed (deliberate test bugs) | 30, at most 2 waived | 28, 2 waived as equivalent | `make mutants` |
+| Lines / branches reached, one-port RTL, 30 points excluded | 90% / 90% | 99.7% / 98.7% | `make coverage` |
+| Lines / branches reached, four-port RTL, 20 points excluded | 90% / 90% | 99.7% / 98.8% | `make coverage` |
+| Cover properties / cocotb cover bins hit | all, or listed | 18 of 18 / all but fault code 18 | `make coverage` |
 | Message model / cycle model, states explored | no error, no deadlock | 1,278,837 / 687,040 | `make model` |
 
 One 128-bit port carries at most 16 bytes per cycle, half of the fabric's rate, so the four-port
@@ -97,8 +111,7 @@ by reasoning or a probe.
   Layout, which inserts hold buffers, has not been run.
 - Layout (`make pnr`), the equivalence check of a netlist against the RTL and gate-level simulation
   are not built yet.
-- Line and branch coverage (`make coverage`) and the SymbiYosys proofs at four trackers (`make
-  formal`) are not built yet. The Murphi models cover the protocol and the write engine's pipeline
+- The SymbiYosys proofs at four trackers (`make formal`) are not built yet. The Murphi models cover the protocol and the write engine's pipeline
   only, and leave out what `doc/design_review.rst` lists.
 - Synthesis flags 29 reads of 48- and 96-entry arrays by 6- and 7-bit indexes. Whether every index
   stays in range has not been checked, so the netlist and the simulation may differ there.
@@ -114,5 +127,15 @@ by reasoning or a probe.
 - The write checker counts a line as written when a later line of its domain, merged into the same
   write-line, covers all of its bytes, even if the earlier line itself was never written.
 - WLAST is not checked against LEN, so a master whose WLAST disagrees with LEN is not flagged.
+- Fault code 18 (`FC_R_DATA_PAR`) is never raised, because no RTL checks R data parity at the pins,
+  so its cover bin stays empty (`make coverage`).
+- Verilator 5.052 never counts an `if` arm or `case` item of a function that ends in a `return`, and
+  it folds a function without arguments to a constant. The points of this kind are excluded in
+  `dv/coverage_waivers.txt` and have no line or branch figure.
+- The unit testbenches run on Verilator for coverage from a zeroed start state, not from the random
+  one they get on the simulator.
+- `make coverage` took 20 minutes with two jobs on a shared, heavily loaded machine, of which the
+  Verilator builds of the unit testbenches took 17. Its time on eight free cores has not been
+  measured.
 - The core assertion that no port accepts during reset can fire at the first edge on Verilator when
   the reset synchronizer starts low. The four-port environment sets the synchronizer first.
