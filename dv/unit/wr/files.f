@@ -13,3 +13,4 @@ rtl/wr/ckb_wr_commit.sv
 rtl/wr/ckb_wr_btable.sv
 rtl/wr/ckb_wr.sv
 dv/unit/wr/tb_wr.sv
+dv/formal/ckb_wr_props.sv

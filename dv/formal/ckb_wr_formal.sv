@@ -1,0 +1,288 @@
+// Proof harness of the write engine at four trackers, with the front end and fabric as assumptions.
+module ckb_wr_formal
+  import ckb_pkg::*;
+#(
+    parameter int unsigned NumTrk   = 4,
+    parameter int unsigned NumLines = 4,  // distinct line addresses
+    parameter int unsigned NumIds   = 2,
+    parameter int unsigned AckDepth = 4   // write-lines awaiting their ack at the fabric
+) (
+    input logic clk_i,
+
+    input logic       rst_ni,
+    input logic       wline_valid_i,
+    input ckb_wline_t wline_i,
+    input logic       b_ready_i,
+
+    input logic      acq_ready_i,
+    input logic      rel_ready_i,
+    input logic      dato_ready_i,
+    input logic [CrdW-1:0] rel_crd_i,
+    input logic [CrdW-1:0] dat_crd_i,
+    input logic      rsp_valid_i,
+    input ckb_flit_t rsp_flit_i,
+    input logic      snp_valid_i,
+    input ckb_flit_t snp_flit_i,
+    input logic      srsp_ready_i,
+
+    input logic             link_up_i,
+    input logic             flush_i,
+    input logic             flush_force_i,
+    input logic [NumDom-1:0] dom_fail_clr_i,
+    input logic             tick_i
+);
+
+  localparam int unsigned TrkIdxW = $clog2(NumTrk);
+  localparam int unsigned LineSelW = $clog2(NumLines);
+  localparam int unsigned IdSelW = $clog2(NumIds);
+
+  // Held registers with no reset or initial value, so each run picks them once
+  ckb_dmode_e dmode;
+  logic [3:0] retry_max;
+  logic [7:0] timeout_limit;
+
+  always_ff @(posedge clk_i) begin
+    dmode <= dmode;
+    retry_max <= retry_max;
+    timeout_limit <= timeout_limit;
+  end
+
+  // ENGINE
+  logic wline_ready_o;
+  logic [0:0] b_valid_o;
+  logic [AxiIdW-1:0] b_id_o[1];
+  ckb_resp_e b_resp_o[1];
+  logic acq_valid_o, rel_valid_o, dato_valid_o, snp_ready_o, srsp_valid_o;
+  ckb_flit_t acq_flit_o, rel_flit_o, srsp_flit_o;
+  logic [AddrBytes-1:0] acq_apar_o, rel_apar_o;
+  ckb_dat_hdr_t dato_hdr_o;
+  logic [HalfW-1:0] dato_data_o;
+  logic [HalfBytes-1:0] dato_par_o;
+  logic flush_done_o, inj_fire_o;
+  logic [0:0] port_idle_o, trk_skip_o, trk_free_o;
+  logic [NumDom-1:0] dom_failed_o;
+  ckb_fault_t [3:0] fault_o;
+  ckb_obs_t obs_b_o;
+  ckb_inj_t inj;
+
+  assign inj = '0;
+
+  ckb_wr #(
+      .NumPorts(1),
+      .NumTrk  (NumTrk)
+  ) u_wr (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .wline_valid_i  (wline_valid_i),
+      .wline_ready_o  (wline_ready_o),
+      .wline_i        (wline_i),
+      .b_valid_o      (b_valid_o),
+      .b_ready_i      (b_ready_i),
+      .b_id_o         (b_id_o),
+      .b_resp_o       (b_resp_o),
+      .acq_valid_o    (acq_valid_o),
+      .acq_ready_i    (acq_ready_i),
+      .acq_flit_o     (acq_flit_o),
+      .acq_apar_o     (acq_apar_o),
+      .rel_valid_o    (rel_valid_o),
+      .rel_ready_i    (rel_ready_i),
+      .rel_flit_o     (rel_flit_o),
+      .rel_apar_o     (rel_apar_o),
+      .dato_valid_o   (dato_valid_o),
+      .dato_ready_i   (dato_ready_i),
+      .dato_hdr_o     (dato_hdr_o),
+      .dato_data_o    (dato_data_o),
+      .dato_par_o     (dato_par_o),
+      .rel_crd_i      (rel_crd_i),
+      .dat_crd_i      (dat_crd_i),
+      .rsp_valid_i    (rsp_valid_i),
+      .rsp_flit_i     (rsp_flit_i),
+      .snp_valid_i    (snp_valid_i),
+      .snp_ready_o    (snp_ready_o),
+      .snp_flit_i     (snp_flit_i),
+      .srsp_valid_o   (srsp_valid_o),
+      .srsp_ready_i   (srsp_ready_i),
+      .srsp_flit_o    (srsp_flit_o),
+      .dmode_i        (dmode),
+      .retry_max_i    (retry_max),
+      .link_up_i      (link_up_i),
+      .flush_i        (flush_i),
+      .flush_force_i  (flush_force_i),
+      .flush_done_o   (flush_done_o),
+      .port_idle_o    (port_idle_o),
+      .trk_skip_o     (trk_skip_o),
+      .trk_free_o     (trk_free_o),
+      .dom_failed_o   (dom_failed_o),
+      .dom_fail_clr_i (dom_fail_clr_i),
+      .tick_i         (tick_i),
+      .timeout_limit_i(timeout_limit),
+      .fault_o        (fault_o),
+      .inj_i          (inj),
+      .inj_fire_o     (inj_fire_o),
+      .obs_b_o        (obs_b_o)
+  );
+
+  // RESET
+  // Asserted in the first cycle only.
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    init_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (init_q) begin
+      assume (!rst_ni);
+    end else begin
+      assume (rst_ni);
+    end
+  end
+
+  // CONFIGURATION
+  always_comb begin
+    assume (dmode != 2'd3);
+    assume (!flush_force_i || flush_i);
+  end
+
+  // LINE ENTRIES
+  // One port, a few IDs and a few line addresses, so that lines and domains meet. Entries of a
+  // burst come together and keep the burst's ID.
+  logic in_burst_q;
+  logic [AxiIdW-1:0] burst_id_q;
+  logic wline_hold_q;
+  ckb_wline_t wline_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      in_burst_q <= 1'b0;
+      burst_id_q <= '0;
+      wline_hold_q <= 1'b0;
+    end else begin
+      if (wline_valid_i && wline_ready_o) begin
+        in_burst_q <= !wline_i.last;
+        burst_id_q <= wline_i.id;
+      end
+      wline_hold_q <= wline_valid_i && !wline_ready_o;
+      wline_q <= wline_i;
+    end
+  end
+
+  always_comb begin
+    if (wline_valid_i) begin
+      assume (wline_i.port == '0);
+      assume (wline_i.id < AxiIdW'(NumIds));
+      assume (wline_i.laddr < LineAddrW'(NumLines));
+      assume (wline_i.kind != 2'd3);
+      assume ((wline_i.kind != WL_WRITE) || (wline_i.mask != '0));
+      assume (wline_i.first == !in_burst_q);
+      assume (!in_burst_q || (wline_i.id == burst_id_q));
+    end
+    if (rst_ni && wline_hold_q) begin
+      assume (wline_valid_i);
+      assume (wline_i == wline_q);
+    end
+  end
+
+  // FABRIC SHADOW
+  // Get-ownerships outstanding per tracker and write-lines awaiting their ack, in the order
+  // sent. A lost link drops both, because the home then clears the bridge's state, and flits
+  // shown in the two cycles after the link falls are discarded.
+  logic link_up_q, link_up_q2, link_down;
+
+  always_ff @(posedge clk_i) begin
+    link_up_q  <= link_up_i;
+    link_up_q2 <= link_up_q;
+  end
+
+  assign link_down = !link_up_i || !link_up_q || !link_up_q2;
+
+  // A link that fell stays down for a while, as the four-phase bring-up takes that long. The
+  // commit stage drops a line in flight only if the link is still down when it decides.
+  localparam int unsigned LinkDownMin = 8;
+  logic [3:0] down_count_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      down_count_q <= '0;
+    end else if (!link_up_i && (down_count_q < 4'(LinkDownMin))) begin
+      down_count_q <= down_count_q + 1'b1;
+    end else if (link_up_i) begin
+      down_count_q <= '0;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && !link_up_q && (down_count_q < 4'(LinkDownMin))) begin
+      assume (!link_up_i);
+    end
+  end
+
+  logic [NumTrk-1:0] acq_out_q;
+  logic [WrSlotW-1:0] ack_slot_q[AckDepth];
+  logic [DomW-1:0] ack_dom_q[AckDepth];
+  logic [SeqW-1:0] ack_seq_q[AckDepth];
+  logic [$clog2(AckDepth+1)-1:0] ack_count_q;
+  logic acq_fire, grant_fire, wack_fire, wr_line_fire;
+
+  assign acq_fire = acq_valid_o && acq_ready_i;
+  assign grant_fire = rsp_valid_i && (rsp_flit_i.op == OP_GRANT);
+  assign wack_fire = rsp_valid_i && (rsp_flit_i.op == OP_WR_ACK);
+  assign wr_line_fire = rel_valid_o && rel_ready_i && (rel_flit_o.op == OP_WR_LINE);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || link_down) begin
+      acq_out_q   <= '0;
+      ack_count_q <= '0;
+    end else begin
+      for (int unsigned t = 0; t < NumTrk; t++) begin
+        if (acq_fire && (acq_flit_o.txn == TxnW'(t))) begin
+          acq_out_q[t] <= 1'b1;
+        end else if (grant_fire && (rsp_flit_i.txn == TxnW'(t))) begin
+          acq_out_q[t] <= 1'b0;
+        end
+      end
+      if (wack_fire) begin
+        for (int unsigned i = 0; i + 1 < AckDepth; i++) begin
+          ack_slot_q[i] <= ack_slot_q[i+1];
+          ack_dom_q[i]  <= ack_dom_q[i+1];
+          ack_seq_q[i]  <= ack_seq_q[i+1];
+        end
+      end
+      if (wr_line_fire) begin
+        ack_slot_q[ack_count_q-(wack_fire?1:0)] <= WrSlotW'(rel_flit_o.txn);
+        ack_dom_q[ack_count_q-(wack_fire?1:0)]  <= rel_flit_o.domain;
+        ack_seq_q[ack_count_q-(wack_fire?1:0)]  <= rel_flit_o.seq;
+      end
+      ack_count_q <= ack_count_q + (wr_line_fire ? 1 : 0) - (wack_fire ? 1 : 0);
+    end
+  end
+
+  // FABRIC RULES
+  always_comb begin
+    assume (rel_crd_i <= CrdW'(CrdMax));
+    assume (dat_crd_i <= CrdW'(CrdMax));
+    if (rsp_valid_i) begin
+      assume (link_up_i);
+      assume ((rsp_flit_i.op == OP_GRANT) || (rsp_flit_i.op == OP_WR_ACK));
+    end
+    if (grant_fire) begin
+      assume (rsp_flit_i.txn < TxnW'(NumTrk));
+      assume (acq_out_q[TrkIdxW'(rsp_flit_i.txn)]);
+    end
+    if (wack_fire) begin
+      assume (ack_count_q != '0);
+      assume (rsp_flit_i.txn == TxnW'(ack_slot_q[0]));
+      assume (rsp_flit_i.domain == ack_dom_q[0]);
+      assume (rsp_flit_i.seq == ack_seq_q[0]);
+    end
+    if (rel_valid_o && (rel_flit_o.op == OP_WR_LINE) && (ack_count_q == AckDepth)) begin
+      assume (!rel_ready_i);
+    end
+    if (snp_valid_i) begin
+      assume (snp_flit_i.op == OP_SNP_INV);
+      assume (snp_flit_i.addr[LineOffW-1:0] == '0);
+      assume (snp_flit_i.addr[AddrW-1:LineOffW] < LineAddrW'(NumLines));
+    end
+  end
+
+endmodule
