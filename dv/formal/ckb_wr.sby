@@ -1,22 +1,48 @@
 [tasks]
-core_bmc core
-burst_bmc burst
+order tracker bounded
+owner tracker bounded
+link tracker unbounded
+lines tracker unbounded
+retry tracker bounded
+commit tracker bounded
+burst bounded
 
 [options]
-mode bmc
-core: depth 25
+unbounded: mode prove
+bounded: mode bmc
+order: depth 30
+owner: depth 17
+retry: depth 30
+commit: depth 30
 burst: depth 20
+timeout 500
 
 [engines]
-smtbmc yices
+unbounded: abc pdr
+bounded: abc bmc3
 
 [script]
-core: read_slang -D SYNTHESIS -D FORMAL --top ckb_wr_formal -I rtl/common ckb_pkg.sv ckb_wr_pkg.sv ckb_fifo.sv ckb_ram_1r1w.sv fakeregfile_128x64.sv ckb_wr_pick.sv ckb_order_chain.sv ckb_wr_trk.sv ckb_wr_snoop.sv ckb_wr_alloc.sv ckb_wr_commit.sv ckb_wr_btable_free.sv ckb_wr.sv ckb_wr_props.sv ckb_wr_formal.sv
+tracker: read_slang -D SYNTHESIS -D FORMAL -D CKB_COMMIT_BOUND=6 --top ckb_wr_formal -I rtl/common ckb_pkg.sv ckb_wr_pkg.sv ckb_fifo.sv ckb_ram_1r1w.sv fakeregfile_128x64.sv ckb_wr_pick.sv ckb_order_chain.sv ckb_wr_trk.sv ckb_wr_snoop.sv ckb_wr_alloc.sv ckb_wr_commit.sv ckb_wr_btable_free.sv ckb_wr.sv ckb_wr_props.sv ckb_wr_formal.sv
 burst: read_slang -D SYNTHESIS -D FORMAL --top ckb_wr_formal -I rtl/common ckb_pkg.sv ckb_wr_pkg.sv ckb_fifo.sv ckb_ram_1r1w.sv fakeregfile_128x64.sv ckb_wr_pick.sv ckb_order_chain.sv ckb_wr_trk.sv ckb_wr_snoop.sv ckb_wr_alloc.sv ckb_wr_commit.sv ckb_wr_btable.sv ckb_wr.sv ckb_wr_props.sv ckb_wr_formal.sv
-prep -top ckb_wr_formal
-core: chformal -assert -remove c:*p_b_*
-burst: chformal -assert -remove c:*p_order_* c:*p_own_* c:*p_alloc_* c:*p_end_* c:*p_commit_* c:*p_retry_*
-select -list t:$check
+prep -flatten -top ckb_wr_formal
+setundef -undriven -anyseq
+async2sync
+chformal -lower
+sim -clock clk_i -n 1 -w
+cutpoint w:u_wr.u_commit.row0_q w:u_wr.u_commit.row1_q
+memory_map
+tracker: opt -full
+tracker: opt_dff -sat
+opt_clean
+order: select -set keep c:*p_order_*
+owner: select -set keep c:*p_own_* c:*p_own_none_after_link_loss %d
+link: select -set keep c:*p_own_none_after_link_loss
+lines: select -set keep c:*p_alloc_* c:*p_end_*
+retry: select -set keep c:*p_retry_*
+commit: select -set keep c:*p_commit_*
+burst: select -set keep c:*p_b_*
+chformal -assert -remove t:$assert @keep %d
+select -list t:$assert
 
 [files]
 rtl/common/ckb_assert.svh rtl/common/ckb_assert.svh

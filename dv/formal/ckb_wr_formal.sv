@@ -9,21 +9,39 @@ module ckb_wr_formal
 ) (
     input logic clk_i,
 
-    input logic       rst_ni,
-    input logic       wline_valid_i,
-    input ckb_wline_t wline_i,
-    input logic       b_ready_i,
+    input ckb_dmode_e                    dmode_i,
+    input logic [3:0]                    retry_max_i,
+    input logic [7:0]                    timeout_limit_i,
+    input logic [DomW-1:0]               watch_dom_i,   // domain, slot and ID the checks follow
+    input logic [WrSlotW-1:0]            watch_slot_i,
+    input logic [PortW+AxiIdW-1:0]       watch_key_i,
+
+    input logic                          wline_valid_i,
+    input ckb_wline_kind_e               wline_kind_i,
+    input logic                          wline_first_i,
+    input logic                          wline_last_i,
+    input ckb_resp_e                     wline_resp_i,
+    input logic [$clog2(NumIds)-1:0]     wline_id_i,
+    input logic [$clog2(NumLines)-1:0]   wline_line_i,
+    input logic [LineBytes-1:0]          wline_mask_i,
+    input logic [LineBytes-1:0]          wline_lpar_i,
+    input logic                          b_ready_i,
 
     input logic      acq_ready_i,
     input logic      rel_ready_i,
     input logic      dato_ready_i,
     input logic [CrdW-1:0] rel_crd_i,
     input logic [CrdW-1:0] dat_crd_i,
-    input logic      rsp_valid_i,
-    input ckb_flit_t rsp_flit_i,
-    input logic      snp_valid_i,
-    input ckb_flit_t snp_flit_i,
-    input logic      srsp_ready_i,
+    input logic                          rsp_valid_i,
+    input logic                          rsp_grant_i,   // else a write-ack
+    input logic [TxnW-1:0]               rsp_txn_i,
+    input logic                          rsp_err_i,
+    input logic [DomW-1:0]               rsp_domain_i,
+    input logic [SeqW-1:0]               rsp_seq_i,
+    input logic                          snp_valid_i,
+    input logic [$clog2(NumLines)-1:0]   snp_line_i,
+    input logic [TxnW-1:0]               snp_txn_i,
+    input logic                          srsp_ready_i,
 
     input logic             link_up_i,
     input logic             flush_i,
@@ -33,18 +51,61 @@ module ckb_wr_formal
 );
 
   localparam int unsigned TrkIdxW = $clog2(NumTrk);
-  localparam int unsigned LineSelW = $clog2(NumLines);
-  localparam int unsigned IdSelW = $clog2(NumIds);
 
-  // Held registers with no reset or initial value, so each run picks them once
-  ckb_dmode_e dmode;
-  logic [3:0] retry_max;
-  logic [7:0] timeout_limit;
+  // Configuration and the followed domain, slot and ID hold from the first cycle on
+  localparam int unsigned HeldW = $bits(ckb_dmode_e) + 4 + 8 + DomW + WrSlotW + PortW + AxiIdW;
+  logic [HeldW-1:0] held, held_q;
+
+  assign held = {dmode_i, retry_max_i, timeout_limit_i, watch_dom_i, watch_slot_i, watch_key_i};
 
   always_ff @(posedge clk_i) begin
-    dmode <= dmode;
-    retry_max <= retry_max;
-    timeout_limit <= timeout_limit;
+    held_q <= held;
+  end
+
+  always_comb begin
+    assume (held == held_q);
+  end
+
+  // RESET
+  // Asserted in the first cycle only. The proof scripts simulate that cycle and start from the
+  // state it leaves, so the reset logic folds away.
+  logic init_q = 1'b1;
+  logic rst_ni;
+
+  always_ff @(posedge clk_i) begin
+    init_q <= 1'b0;
+  end
+
+  assign rst_ni = !init_q;
+
+  // NARROW INPUTS
+  // Line entries, responses and snoops are built from a few free fields, so everything else is
+  // a constant that synthesis folds away before the proof.
+  ckb_wline_t wline_i;
+  ckb_flit_t rsp_flit_i, snp_flit_i;
+
+  always_comb begin
+    wline_i = '0;
+    wline_i.kind = wline_kind_i;
+    wline_i.first = wline_first_i;
+    wline_i.last = wline_last_i;
+    wline_i.resp = wline_resp_i;
+    wline_i.id = AxiIdW'(wline_id_i);
+    wline_i.laddr = LineAddrW'(wline_line_i);
+    wline_i.mask = wline_mask_i;
+    wline_i.lpar = wline_lpar_i;
+
+    rsp_flit_i = '0;
+    rsp_flit_i.op = rsp_grant_i ? OP_GRANT : OP_WR_ACK;
+    rsp_flit_i.txn = rsp_txn_i;
+    rsp_flit_i.err = rsp_err_i;
+    rsp_flit_i.domain = rsp_domain_i;
+    rsp_flit_i.seq = rsp_seq_i;
+
+    snp_flit_i = '0;
+    snp_flit_i.op = OP_SNP_INV;
+    snp_flit_i.txn = snp_txn_i;
+    snp_flit_i.addr = {LineAddrW'(snp_line_i), {LineOffW{1'b0}}};
   end
 
   // ENGINE
@@ -103,8 +164,8 @@ module ckb_wr_formal
       .srsp_valid_o   (srsp_valid_o),
       .srsp_ready_i   (srsp_ready_i),
       .srsp_flit_o    (srsp_flit_o),
-      .dmode_i        (dmode),
-      .retry_max_i    (retry_max),
+      .dmode_i        (dmode_i),
+      .retry_max_i    (retry_max_i),
       .link_up_i      (link_up_i),
       .flush_i        (flush_i),
       .flush_force_i  (flush_force_i),
@@ -115,32 +176,16 @@ module ckb_wr_formal
       .dom_failed_o   (dom_failed_o),
       .dom_fail_clr_i (dom_fail_clr_i),
       .tick_i         (tick_i),
-      .timeout_limit_i(timeout_limit),
+      .timeout_limit_i(timeout_limit_i),
       .fault_o        (fault_o),
       .inj_i          (inj),
       .inj_fire_o     (inj_fire_o),
       .obs_b_o        (obs_b_o)
   );
 
-  // RESET
-  // Asserted in the first cycle only.
-  logic init_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    init_q <= 1'b0;
-  end
-
-  always_comb begin
-    if (init_q) begin
-      assume (!rst_ni);
-    end else begin
-      assume (rst_ni);
-    end
-  end
-
   // CONFIGURATION
   always_comb begin
-    assume (dmode != 2'd3);
+    assume (dmode_i != 2'd3);
     assume (!flush_force_i || flush_i);
   end
 
@@ -150,7 +195,7 @@ module ckb_wr_formal
   logic in_burst_q;
   logic [AxiIdW-1:0] burst_id_q;
   logic wline_hold_q;
-  ckb_wline_t wline_q;
+  logic [$bits(ckb_wline_t)-LineW-1:0] wline_q;  // every field but the data, which is zero
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -163,15 +208,12 @@ module ckb_wr_formal
         burst_id_q <= wline_i.id;
       end
       wline_hold_q <= wline_valid_i && !wline_ready_o;
-      wline_q <= wline_i;
+      wline_q <= wline_i[$bits(ckb_wline_t)-1:LineW];
     end
   end
 
   always_comb begin
     if (wline_valid_i) begin
-      assume (wline_i.port == '0);
-      assume (wline_i.id < AxiIdW'(NumIds));
-      assume (wline_i.laddr < LineAddrW'(NumLines));
       assume (wline_i.kind != 2'd3);
       assume ((wline_i.kind != WL_WRITE) || (wline_i.mask != '0));
       assume (wline_i.first == !in_burst_q);
@@ -179,7 +221,7 @@ module ckb_wr_formal
     end
     if (rst_ni && wline_hold_q) begin
       assume (wline_valid_i);
-      assume (wline_i == wline_q);
+      assume (wline_i[$bits(ckb_wline_t)-1:LineW] == wline_q);
     end
   end
 
@@ -263,7 +305,6 @@ module ckb_wr_formal
     assume (dat_crd_i <= CrdW'(CrdMax));
     if (rsp_valid_i) begin
       assume (link_up_i);
-      assume ((rsp_flit_i.op == OP_GRANT) || (rsp_flit_i.op == OP_WR_ACK));
     end
     if (grant_fire) begin
       assume (rsp_flit_i.txn < TxnW'(NumTrk));
@@ -277,11 +318,6 @@ module ckb_wr_formal
     end
     if (rel_valid_o && (rel_flit_o.op == OP_WR_LINE) && (ack_count_q == AckDepth)) begin
       assume (!rel_ready_i);
-    end
-    if (snp_valid_i) begin
-      assume (snp_flit_i.op == OP_SNP_INV);
-      assume (snp_flit_i.addr[LineOffW-1:0] == '0);
-      assume (snp_flit_i.addr[AddrW-1:LineOffW] < LineAddrW'(NumLines));
     end
   end
 

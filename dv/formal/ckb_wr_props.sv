@@ -5,7 +5,7 @@ module ckb_wr_props
 #(
     parameter  int unsigned NumPorts    = 1,
     parameter  int unsigned NumTrk      = NumWrTrk,
-    parameter  int unsigned CommitBound = 2 * NumTrk + 12,
+    parameter  int unsigned CommitBound = 2 * NumTrk + 12,  // cycles
     localparam int unsigned TrkIdxW     = (NumTrk > 1) ? $clog2(NumTrk) : 1
 ) (
     input logic clk_i,
@@ -71,16 +71,14 @@ module ckb_wr_props
   localparam int unsigned DomLanes = 1;
   localparam int unsigned SlotLanes = 1;
   localparam int unsigned KeyLanes = 1;
-  // held registers with no reset or initial value start anywhere and stay there
+  // the proof harness holds them from the first cycle on
   logic [DomW-1:0] watch_dom;
   logic [WrSlotW-1:0] watch_slot;
   logic [PortW+AxiIdW-1:0] watch_key;
 
-  always_ff @(posedge clk_i) begin
-    watch_dom  <= watch_dom;
-    watch_slot <= watch_slot;
-    watch_key  <= watch_key;
-  end
+  assign watch_dom  = ckb_wr_formal.watch_dom_i;
+  assign watch_slot = ckb_wr_formal.watch_slot_i;
+  assign watch_key  = ckb_wr_formal.watch_key_i;
 `else
   localparam int unsigned DomLanes = NumDom;
   localparam int unsigned SlotLanes = NumWrSlot;
@@ -378,8 +376,16 @@ module ckb_wr_props
   end
 
   // PROGRESS
+  // The proof may set a tighter bound than the simulator's, because at four trackers a longer
+  // wait is out of reach of the bounded run.
+`ifdef CKB_COMMIT_BOUND
+  localparam int unsigned WaitLimit = `CKB_COMMIT_BOUND;
+`else
+  localparam int unsigned WaitLimit = CommitBound;
+`endif
+
   for (genvar t = 0; t < NumTrk; t++) begin : g_progress
-    `CKB_PROP(p_commit_bound, 1'b1, wait_q[t] < 8'(CommitBound))
+    `CKB_PROP(p_commit_bound, 1'b1, wait_q[t] < 8'(WaitLimit))
     `CKB_PROP(p_retry_bound, live_q[t], requests_q[t] <= ({1'b0, retry_max_i} + 5'd1))
   end
 
