@@ -14,7 +14,7 @@ UNITS := $(notdir $(wildcard dv/unit/*))
 SEED ?= 1
 JOBS ?= $(shell nproc)
 
-.PHONY: all lint test elab model mutants compile-x1 compile-x4 test-unit test-sw test-py test-top test-top-verilator clean
+.PHONY: all lint test elab model mutants formal compile-x1 compile-x4 test-unit test-sw test-py test-top test-top-verilator clean
 
 all: lint test elab
 
@@ -109,6 +109,11 @@ test-top: test-top-x1 test-top-x4
 test-top-verilator:
 	@$(MAKE) --no-print-directory -k test-top COCOTB_SIM=verilator \
 	  X1_RESULTS=$(BUILD)/test/verilator X4_RESULTS=$(BUILD)/test/verilator
+
+# FORMAL
+# Proofs of the write engine at four trackers; any task that does not pass fails the target.
+formal:
+	dv/formal/run.sh $(BUILD)/formal $(JOBS)
 
 # PROTOCOL MODELS (outside CI)
 model:
