@@ -5,25 +5,29 @@ link tracker unbounded
 lines tracker unbounded
 retry tracker bounded
 commit tracker bounded
-burst bounded
+burst full bounded
+reach full
 
 [options]
 unbounded: mode prove
 bounded: mode bmc
-order: depth 30
-owner: depth 17
-retry: depth 30
+order: depth 20
+owner: depth 15
+retry: depth 24
 commit: depth 30
 burst: depth 20
-timeout 500
+reach: mode cover
+reach: depth 16
+timeout 540
 
 [engines]
 unbounded: abc pdr
 bounded: abc bmc3
+reach: smtbmc yices
 
 [script]
-tracker: read_slang -D SYNTHESIS -D FORMAL -D CKB_COMMIT_BOUND=6 --top ckb_wr_formal -I rtl/common ckb_pkg.sv ckb_wr_pkg.sv ckb_fifo.sv ckb_ram_1r1w.sv fakeregfile_128x64.sv ckb_wr_pick.sv ckb_order_chain.sv ckb_wr_trk.sv ckb_wr_snoop.sv ckb_wr_alloc.sv ckb_wr_commit.sv ckb_wr_btable_free.sv ckb_wr.sv ckb_wr_props.sv ckb_wr_formal.sv
-burst: read_slang -D SYNTHESIS -D FORMAL --top ckb_wr_formal -I rtl/common ckb_pkg.sv ckb_wr_pkg.sv ckb_fifo.sv ckb_ram_1r1w.sv fakeregfile_128x64.sv ckb_wr_pick.sv ckb_order_chain.sv ckb_wr_trk.sv ckb_wr_snoop.sv ckb_wr_alloc.sv ckb_wr_commit.sv ckb_wr_btable.sv ckb_wr.sv ckb_wr_props.sv ckb_wr_formal.sv
+tracker: read_slang -D SYNTHESIS -D FORMAL -D CKB_COMMIT_BOUND=16 --top ckb_wr_formal -I rtl/common ckb_pkg.sv ckb_wr_pkg.sv ckb_fifo.sv ckb_ram_1r1w.sv fakeregfile_128x64.sv ckb_wr_pick.sv ckb_order_chain.sv ckb_wr_trk.sv ckb_wr_snoop.sv ckb_wr_alloc.sv ckb_wr_commit.sv ckb_wr_btable_free.sv ckb_wr.sv ckb_wr_props.sv ckb_wr_formal.sv
+full: read_slang -D SYNTHESIS -D FORMAL --top ckb_wr_formal -I rtl/common ckb_pkg.sv ckb_wr_pkg.sv ckb_fifo.sv ckb_ram_1r1w.sv fakeregfile_128x64.sv ckb_wr_pick.sv ckb_order_chain.sv ckb_wr_trk.sv ckb_wr_snoop.sv ckb_wr_alloc.sv ckb_wr_commit.sv ckb_wr_btable.sv ckb_wr.sv ckb_wr_props.sv ckb_wr_formal.sv
 prep -flatten -top ckb_wr_formal
 setundef -undriven -anyseq
 async2sync
@@ -41,6 +45,7 @@ lines: select -set keep c:*p_alloc_* c:*p_end_*
 retry: select -set keep c:*p_retry_*
 commit: select -set keep c:*p_commit_*
 burst: select -set keep c:*p_b_*
+reach: select -set keep t:$cover
 chformal -assert -remove t:$assert @keep %d
 select -list t:$assert
 

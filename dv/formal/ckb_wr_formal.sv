@@ -225,6 +225,16 @@ module ckb_wr_formal
     end
   end
 
+  // DOMAIN FAIL CLEARS
+  // Software clears a failed domain only once its open bursts are answered. The harness asks
+  // for more, an engine with no busy tracker, no entry in the intake and no burst half taken.
+  always_comb begin
+    if (rst_ni && ((u_wr.trk_busy != '0) || u_wr.u_alloc.e1_valid_q || u_wr.u_alloc.e2_valid_q ||
+                   in_burst_q)) begin
+      assume (dom_fail_clr_i == '0);
+    end
+  end
+
   // FABRIC SHADOW
   // Get-ownerships outstanding per tracker and write-lines awaiting their ack, in the order
   // sent. A lost link drops both, because the home then clears the bridge's state, and flits
@@ -320,5 +330,19 @@ module ckb_wr_formal
       assume (!rel_ready_i);
     end
   end
+
+  // REACHABILITY
+  // Each bounded proof is only as good as the states its depth reaches, so these covers run to
+  // the same depth.
+  c_two_ordered_writes: cover property (@(posedge clk_i)
+      rst_ni && u_wr.u_props.g_dom[0].hit && u_wr.u_props.g_dom[0].seen_q);
+  c_snoop_giveup: cover property (@(posedge clk_i) rst_ni && (u_wr.snp_giveup != '0));
+  c_merge: cover property (@(posedge clk_i) rst_ni && u_wr.merge_start);
+  c_retry_write: cover property (@(posedge clk_i)
+      rst_ni && u_wr.u_props.line_written && (u_wr.u_props.requests_q[u_wr.done_idx] > 5'd1));
+  c_burst_answered: cover property (@(posedge clk_i)
+      rst_ni && obs_b_o.valid && !obs_b_o.err && (WrSlotW'(obs_b_o.txn) == watch_slot_i));
+  c_flush_done: cover property (@(posedge clk_i)
+      rst_ni && flush_i && flush_done_o && (u_wr.u_props.live_q == '0) && u_wr.u_props.forced_q);
 
 endmodule
