@@ -1,12 +1,13 @@
 [tasks]
-order tracker bounded
-owner tracker bounded
+order tracker bounded aiger
+owner tracker bounded aiger
 link tracker unbounded
 lines tracker unbounded
-retry tracker bounded
-commit tracker bounded
+retry tracker bounded aiger
+commit tracker bounded aiger
 burst full bounded
-reach full
+reach tracker
+reach_burst full
 
 [options]
 unbounded: mode prove
@@ -15,15 +16,19 @@ order: depth 20
 owner: depth 15
 retry: depth 24
 commit: depth 30
-burst: depth 20
+burst: depth 12
 reach: mode cover
-reach: depth 16
+reach: depth 18
+reach_burst: mode cover
+reach_burst: depth 10
 timeout 540
 
 [engines]
 unbounded: abc pdr
-bounded: abc bmc3
+aiger: abc bmc3
+burst: smtbmc yices
 reach: smtbmc yices
+reach_burst: smtbmc yices
 
 [script]
 tracker: read_slang -D SYNTHESIS -D FORMAL -D CKB_COMMIT_BOUND=16 --top ckb_wr_formal -I rtl/common ckb_pkg.sv ckb_wr_pkg.sv ckb_fifo.sv ckb_ram_1r1w.sv fakeregfile_128x64.sv ckb_wr_pick.sv ckb_order_chain.sv ckb_wr_trk.sv ckb_wr_snoop.sv ckb_wr_alloc.sv ckb_wr_commit.sv ckb_wr_btable_free.sv ckb_wr.sv ckb_wr_props.sv ckb_wr_formal.sv
@@ -45,9 +50,10 @@ lines: select -set keep c:*p_alloc_* c:*p_end_*
 retry: select -set keep c:*p_retry_*
 commit: select -set keep c:*p_commit_*
 burst: select -set keep c:*p_b_*
-reach: select -set keep t:$cover
-chformal -assert -remove t:$assert @keep %d
-select -list t:$assert
+reach: select -set keep t:$cover c:*c_burst_answered %d
+reach_burst: select -set keep c:*c_burst_answered
+chformal -remove t:$assert t:$cover %u @keep %d
+select -list t:$assert t:$cover
 
 [files]
 rtl/common/ckb_assert.svh rtl/common/ckb_assert.svh

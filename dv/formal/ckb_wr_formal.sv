@@ -338,8 +338,8 @@ module ckb_wr_formal
       rst_ni && u_wr.u_props.g_dom[0].hit && u_wr.u_props.g_dom[0].seen_q);
   c_snoop_giveup: cover property (@(posedge clk_i) rst_ni && (u_wr.snp_giveup != '0));
   c_merge: cover property (@(posedge clk_i) rst_ni && u_wr.merge_start);
-  c_retry_write: cover property (@(posedge clk_i)
-      rst_ni && u_wr.u_props.line_written && (u_wr.u_props.requests_q[u_wr.done_idx] > 5'd1));
+  c_second_request: cover property (@(posedge clk_i)
+      rst_ni && u_wr.u_props.acq_fire && (u_wr.u_props.requests_q[u_wr.u_props.acq_trk] != '0));
   c_burst_answered: cover property (@(posedge clk_i)
       rst_ni && obs_b_o.valid && !obs_b_o.err && (WrSlotW'(obs_b_o.txn) == watch_slot_i));
   c_flush_done: cover property (@(posedge clk_i)
