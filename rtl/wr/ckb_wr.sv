@@ -33,8 +33,11 @@ module ckb_wr
     output ckb_dat_hdr_t                 dato_hdr_o,
     output logic         [    HalfW-1:0] dato_data_o,
     output logic         [HalfBytes-1:0] dato_par_o,
+    // verilator lint_off UNUSEDSIGNAL
+    // not used, because the fabric port checks credits where the flits leave
     input  logic         [     CrdW-1:0] rel_crd_i,     // free release-class credits
     input  logic         [     CrdW-1:0] dat_crd_i,     // free DAT out credits
+    // verilator lint_on UNUSEDSIGNAL
     input  logic                         rsp_valid_i,   // grant or write-ack, always taken
     input  ckb_flit_t                    rsp_flit_i,
     input  logic                         snp_valid_i,
@@ -384,8 +387,6 @@ module ckb_wr
       .dato_hdr_o     (dato_hdr_o),
       .dato_data_o    (dato_data_o),
       .dato_par_o     (dato_par_o),
-      .rel_crd_i      (rel_crd_i),
-      .dat_crd_i      (dat_crd_i),
       .line_end_o     (line_end),
       .fail_valid_o   (commit_fail_valid),
       .fail_dom_o     (commit_fail_dom),

@@ -42,8 +42,6 @@ module ckb_wr_commit
     output ckb_dat_hdr_t                 dato_hdr_o,
     output logic         [    HalfW-1:0] dato_data_o,
     output logic         [HalfBytes-1:0] dato_par_o,
-    input  logic         [     CrdW-1:0] rel_crd_i,
-    input  logic         [     CrdW-1:0] dat_crd_i,
 
     // OUTCOME
     output ckb_line_end_t               line_end_o,
@@ -79,7 +77,9 @@ module ckb_wr_commit
     logic held_dat;  // two beats counted in held_dat_q
   } commit_op_t;
 
-  // CREDITS AND LIMITS
+  // QUEUE ROOM AND LIMITS
+  // A pick reserves its place in the out queues. Credits are checked where the flits leave, in
+  // the fabric port, so a credit pulse is spent two cycles after it reaches the pins.
   logic [HeldW-1:0] held_rel_q, held_rel_d;
   logic [HeldW-1:0] held_dat_q, held_dat_d;
   logic [6:0] wack_out_q, wack_out_d;
@@ -98,10 +98,9 @@ module ckb_wr_commit
       can_rel_q   <= 1'b0;
       can_write_q <= 1'b0;
     end else begin
-      can_rel_q <= (held_rel_q < HeldW'(RelDepth)) && (rel_crd_i > CrdW'(held_rel_q));
-      can_write_q <= (held_rel_q < HeldW'(RelDepth)) && (rel_crd_i > CrdW'(held_rel_q)) &&
+      can_rel_q <= (held_rel_q < HeldW'(RelDepth));
+      can_write_q <= (held_rel_q < HeldW'(RelDepth)) &&
           (held_dat_q <= HeldW'(2 * DatLines - 2)) &&
-          (dat_crd_i >= CrdW'(held_dat_q) + CrdW'(2)) &&
           ((wack_out_q + 7'(pipe_writes)) < 7'(MaxWackOutstanding));
     end
   end
