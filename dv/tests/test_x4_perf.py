@@ -1,48 +1,72 @@
 import cocotb
 
 from dv.env.env_x4 import DATA_BYTES, PORTS, X4Env, qos_value
+from perf_budget import WINDOW_SKIP, Budget, rates
 
 LINES_PER_PORT = 320
 BRIDGE_BYTES = 32  # bytes per cycle of the one-port target
 TARGET = 0.90
 PORT_CEILING = DATA_BYTES / BRIDGE_BYTES
+SPREAD_LIMIT = 0.03  # of the run, between the first and the last port to finish
 
 
-async def measure(dut, env, ports, lines):
+async def measure(dut, env, budget, ports, lines):
     # One ID per port, per-ID mode, unshared full lines
+    handles = {port: [] for port in ports}
     for port in ports:
         for number in range(lines):
-            env.write(awid=0, addr=0x100_0000 * (port + 1) + 64 * number, length=4, port=port)
+            handles[port].append(env.write(awid=0, addr=0x100_0000 * (port + 1) + 64 * number,
+                                           length=4, port=port))
     await env.wait_all(timeout_cycles=40000)
 
     first = min(env.ports[p].w_first_cycle for p in ports)
     last = max(env.ports[p].w_last_cycle for p in ports)
     cycles = last - first + 1
-    rate = len(ports) * lines * 64 / cycles / BRIDGE_BYTES
+    whole = len(ports) * lines * 64 / cycles / BRIDGE_BYTES
     for port in ports:
         side = env.ports[port]
         own = lines * 64 / (side.w_last_cycle - side.w_first_cycle + 1) / BRIDGE_BYTES
-        dut._log.info("port %d: %.3f of %d bytes per cycle (one port's ceiling %.2f)", port, own,
-                      BRIDGE_BYTES, PORT_CEILING)
-    dut._log.info("W throughput over ports %s: %.3f of %d bytes per cycle (%d lines in %d "
-                  "cycles), target %.2f", list(ports), rate, BRIDGE_BYTES, len(ports) * lines,
-                  cycles, TARGET)
+        dut._log.info("port %d: %.3f of %d bytes per cycle (one port's ceiling %.2f), last W at "
+                      "cycle %d", port, own, BRIDGE_BYTES, PORT_CEILING, side.w_last_cycle)
+    ends = [handle.w_done_cycle for port in ports for handle in handles[port]]
+    rate, window_lines, span = rates(ends)
+    finish = [env.ports[p].w_last_cycle for p in ports]
+    spread = (max(finish) - min(finish)) / cycles
+    dut._log.info("W throughput over ports %s first to last %.3f of %d bytes per cycle (%d lines "
+                  "in %d cycles)", list(ports), whole, BRIDGE_BYTES, len(ports) * lines, cycles)
+    dut._log.info("W throughput over ports %s sustained %.3f of %d bytes per cycle (%d lines in %d "
+                  "cycles after the first %d), target %.2f", list(ports), rate, BRIDGE_BYTES,
+                  window_lines, span, WINDOW_SKIP, TARGET)
+    dut._log.info("ports finish within %d cycles, %.1f%% of the run, limit %.0f%%",
+                  max(finish) - min(finish), 100 * spread, 100 * SPREAD_LIMIT)
+    budget.report(dut._log, sorted(ends)[WINDOW_SKIP - 1])
     if rate < TARGET:
-        env.error(f"W throughput {rate:.3f} of {BRIDGE_BYTES} bytes per cycle over ports "
+        env.error(f"sustained W throughput {rate:.3f} of {BRIDGE_BYTES} bytes per cycle over ports "
                   f"{list(ports)} is below {TARGET:.2f}")
+    if spread > SPREAD_LIMIT:
+        env.error(f"ports with equal weights and work finish {max(finish) - min(finish)} cycles "
+                  f"apart, {100 * spread:.1f}% of the run")
     await env.finish()
+
+
+def start_budget(dut, env):
+    budget = Budget(dut, dut.u_dut.u_core.u_wr, env.fabric.now)
+    cocotb.start_soon(budget.run())
+    return budget
 
 
 @cocotb.test(timeout_time=500, timeout_unit="us")
 async def full_line_write_throughput_four_ports(dut):
     env = X4Env(dut, seed=171, round_trip=60, credit_loop=60, backpressure=0, gaps=0)
+    budget = start_budget(dut, env)
     await env.start()
-    await measure(dut, env, range(PORTS), LINES_PER_PORT)
+    await measure(dut, env, budget, range(PORTS), LINES_PER_PORT)
 
 
 @cocotb.test(timeout_time=500, timeout_unit="us")
 async def full_line_write_throughput_two_ports(dut):
     env = X4Env(dut, seed=172, round_trip=60, credit_loop=60, backpressure=0, gaps=0)
+    budget = start_budget(dut, env)
     await env.start()
 
     # Two ports share the pools, so each gets half of every pool
@@ -53,4 +77,4 @@ async def full_line_write_throughput_two_ports(dut):
             value = qos_value(weight=1, wr_trk=0, rd_trk=0, wr_slot=0, rd_slot=0)
         await env.set_qos(port, value, apply=False)
     await env.apply()
-    await measure(dut, env, range(2), 2 * LINES_PER_PORT)
+    await measure(dut, env, budget, range(2), 2 * LINES_PER_PORT)

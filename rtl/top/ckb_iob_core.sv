@@ -148,6 +148,7 @@ module ckb_iob_core
   logic [NumDom-1:0] dom_failed;
   logic [NumDom-1:0] dom_fail_clr;
   ckb_dmode_e [NumPorts-1:0] dmode;
+  logic [3:0] port_weight[NumPorts];
 
   // SAFETY
   ckb_fault_t [NumSrc-1:0] faults;
@@ -321,6 +322,7 @@ module ckb_iob_core
     );
 
     assign dmode[p] = active_cfg[p].dmode;
+    assign port_weight[p] = active_cfg[p].qos.weight;
   end
 
   // PORT MERGE
@@ -407,6 +409,7 @@ module ckb_iob_core
       .srsp_ready_i   (srsp_ready),
       .srsp_flit_o    (srsp_flit),
       .dmode_i        (dmode),
+      .weight_i       (port_weight),
       .retry_max_i    (glb_cfg.retry_max),
       .link_up_i      (link_up),
       .flush_i        (flush),

@@ -49,6 +49,7 @@ module ckb_wr
 
     // CONFIGURATION AND CONTROL
     input ckb_dmode_e [NumPorts-1:0] dmode_i,
+    input logic [3:0] weight_i[NumPorts],  // QoS weight of each port
     input logic [3:0] retry_max_i,
     input logic link_up_i,
     input logic flush_i,
@@ -356,10 +357,12 @@ module ckb_wr
   logic commit_quiet;
 
   ckb_wr_commit #(
-      .NumTrk(NumTrk)
+      .NumPorts(NumPorts),
+      .NumTrk  (NumTrk)
   ) u_commit (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .weight_i       (weight_i),
       .rdy_write_i    (rdy_write),
       .rdy_rel_i      (rdy_rel),
       .rdy_retry_i    (rdy_retry),

@@ -3,12 +3,14 @@ module ckb_wr_commit
   import ckb_pkg::*;
   import ckb_wr_pkg::*;
 #(
+    parameter  int unsigned NumPorts = 1,
     parameter  int unsigned NumTrk   = NumWrTrk,
     localparam int unsigned TrkIdxW  = (NumTrk > 1) ? $clog2(NumTrk) : 1,
     localparam int unsigned RowAddrW = TrkIdxW + 1
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+    input logic       clk_i,
+    input logic       rst_ni,
+    input logic [3:0] weight_i[NumPorts],  // commit picks per turn of each port
 
     // TRACKER TABLE
     input  logic          [ NumTrk-1:0] rdy_write_i,
@@ -109,23 +111,25 @@ module ckb_wr_commit
   commit_op_t a_q, b_q;
   logic a_phase_q, b_phase_q;
   logic pick_allowed;
-  logic [NumTrk-1:0] eligible, eligible_urgent;
+  logic [NumTrk-1:0] eligible, eligible_urgent, eligible_turn;
+  logic [NumTrk-1:0] turn_mask_q;  // trackers of the port whose turn it is
   // verilator lint_off UNUSEDSIGNAL
   // the pickers' one-hot outputs are not needed here, only their indices
-  logic [NumTrk-1:0] urgent_onehot, normal_onehot;
+  logic [NumTrk-1:0] urgent_onehot, turn_onehot, any_onehot;
   // verilator lint_on UNUSEDSIGNAL
-  logic [TrkIdxW-1:0] urgent_idx, normal_idx;
-  logic urgent_any, normal_any;
+  logic [TrkIdxW-1:0] urgent_idx, turn_idx, any_idx;
+  logic urgent_any, turn_any, any_any;
   logic pick;
   logic [TrkIdxW-1:0] pick_idx;
   commit_op_t pick_op;
 
-  // Without the link only silent ends can be picked (no credits), and they must go on, so that
-  // every burst is answered while the link stays down.
+  // No tracker owns a line while the link is down, so only silent ends are picked then, and they
+  // must go on, so that every burst is answered while the link stays down.
   assign pick_allowed = !(a_q.valid && !a_phase_q) && !rd_claim_i && !link_lost_i;
   assign eligible = ((rdy_write_i & {NumTrk{can_write}}) |
       ((rdy_rel_i | rdy_retry_i) & {NumTrk{can_rel}}) | rdy_silent_i) & ~hold_i;
   assign eligible_urgent = eligible & urgent_i;
+  assign eligible_turn = eligible & turn_mask_q;
 
   ckb_wr_pick #(
       .N     (NumTrk),
@@ -140,23 +144,100 @@ module ckb_wr_commit
       .valid_o  (urgent_any)
   );
 
+  // The port whose turn it is goes first, and within it the tracker after the last winner.
   ckb_wr_pick #(
       .N     (NumTrk),
       .Rotate(1'b1)
   ) u_normal_pick (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (eligible),
-      .advance_i(pick && !urgent_any),
-      .onehot_o (normal_onehot),
-      .idx_o    (normal_idx),
-      .valid_o  (normal_any)
+      .req_i    (eligible_turn),
+      .advance_i(pick && !urgent_any && turn_any),
+      .onehot_o (turn_onehot),
+      .idx_o    (turn_idx),
+      .valid_o  (turn_any)
   );
 
-  assign pick = pick_allowed && normal_any;
-  assign pick_idx = urgent_any ? urgent_idx : normal_idx;
+  // Any other port when the turn's port has nothing ready
+  ckb_wr_pick #(
+      .N     (NumTrk),
+      .Rotate(1'b0)
+  ) u_any_pick (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (eligible),
+      .advance_i(1'b0),
+      .onehot_o (any_onehot),
+      .idx_o    (any_idx),
+      .valid_o  (any_any)
+  );
+
+  assign pick = pick_allowed && any_any;
+  assign pick_idx = urgent_any ? urgent_idx : (turn_any ? turn_idx : any_idx);
   assign pick_valid_o = pick;
   assign pick_idx_o = pick_idx;
+
+  // PORT TURNS
+  // The turn moves on at a pick, so the mask it selects is registered and ready for the next pick
+  // two cycles later. A port keeps its turn for its weight in picks.
+  if (NumPorts > 1) begin : g_turns
+    localparam int unsigned PortIdxW = $clog2(NumPorts);
+
+    logic [PortIdxW-1:0] turn_q, turn_d, next_port;
+    logic [3:0] left_q;
+    logic [NumPorts-1:0] port_ready;
+    logic [PortIdxW-1:0] trk_port[NumTrk];
+
+    for (genvar t = 0; t < NumTrk; t++) begin : g_trk_port
+      assign trk_port[t] = info_i[t].domain[DomW-1-:PortIdxW];
+    end
+
+    always_comb begin
+      port_ready = '0;
+      for (int unsigned t = 0; t < NumTrk; t++) begin
+        port_ready[trk_port[t]] = port_ready[trk_port[t]] | eligible[t];
+      end
+    end
+
+    // first port after the turn's own with a ready tracker, else simply the next one
+    always_comb begin
+      next_port = turn_q + 1'b1;
+      for (int unsigned k = NumPorts - 1; k >= 1; k--) begin
+        if (port_ready[PortIdxW'(turn_q+PortIdxW'(k))]) begin
+          next_port = PortIdxW'(turn_q + PortIdxW'(k));
+        end
+      end
+    end
+
+    assign turn_d = (pick && !(turn_any && (left_q != '0))) ? next_port : turn_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        turn_q <= '0;
+        left_q <= '0;
+        turn_mask_q <= '0;
+      end else begin
+        if (pick) begin
+          if (turn_any && (left_q != '0)) begin
+            left_q <= left_q - 1'b1;
+          end else begin
+            left_q <= (weight_i[next_port] == '0) ? '0 : weight_i[next_port] - 1'b1;
+          end
+        end
+        turn_q <= turn_d;
+        for (int unsigned t = 0; t < NumTrk; t++) begin
+          turn_mask_q[t] <= (trk_port[t] == turn_d);
+        end
+      end
+    end
+  end else begin : g_one_port
+    // verilator lint_off UNUSEDSIGNAL
+    logic [3:0] unused_weight;
+    // verilator lint_on UNUSEDSIGNAL
+
+    assign unused_weight = weight_i[0];
+    assign turn_mask_q   = '1;
+  end
 
   always_comb begin
     pick_op = '0;
@@ -447,6 +528,7 @@ module ckb_wr_commit
   `CKB_ASSERT(a_dat_room, written |-> dat_push_ready)
   `CKB_ASSERT(a_wack_limit, written |-> (wack_out_q < 7'(MaxWackOutstanding)))
   `CKB_ASSERT(a_pick_spacing, pick |=> !pick)
+  `CKB_ASSERT(a_pick_in_turn, (pick && turn_any && !urgent_any) |-> turn_mask_q[pick_idx])
   // the failed-domain update of one decision lands before the next decision
   `CKB_ASSERT(a_decide_spacing, decide |=> !decide)
   `CKB_ASSERT(a_held_rel_range, held_rel_q <= HeldW'(RelDepth))

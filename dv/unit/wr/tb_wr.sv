@@ -113,6 +113,7 @@ module tb_wr;
   logic srsp_ready;
   ckb_flit_t srsp_flit;
   ckb_dmode_e [NumPorts-1:0] dmode_vec;
+  logic [3:0] weight_vec[NumPorts];
   logic [3:0] retry_max;
   logic link_up;
   logic flush;
@@ -165,6 +166,7 @@ module tb_wr;
       .srsp_ready_i   (srsp_ready),
       .srsp_flit_o    (srsp_flit),
       .dmode_i        (dmode_vec),
+      .weight_i       (weight_vec),
       .retry_max_i    (retry_max),
       .link_up_i      (link_up),
       .flush_i        (flush),
@@ -1345,6 +1347,9 @@ module tb_wr;
     injections_left = inject_count;
     inject_next = 500;
     dmode_vec = {NumPorts{dmode}};
+    for (int p = 0; p < NumPorts; p++) begin
+      weight_vec[p] = 4'd1;
+    end
     rel_credit = rel_pool;
     dat_credit = dat_pool;
     for (int t = 0; t < 256; t++) tag_owner[t] = -1;
