@@ -142,6 +142,11 @@ module ckb_order_chain
   // so older lines still waiting for the head are written. Tags do not advance while the domain
   // is failed, because new writes of a failed domain take no tracker.
   logic [SeqW-1:0] fail_tag_q[NumDom];
+  logic b_older_a;
+
+  // The three tag comparisons run side by side, so the commit stage's failure does not wait for
+  // the intake's one in the same cycle.
+  assign b_older_a = tag_older(fail_b_tag_i, fail_a_tag_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -151,22 +156,21 @@ module ckb_order_chain
       end
     end else begin
       for (int unsigned d = 0; d < NumDom; d++) begin
-        logic set_a, set_b;
-        logic [SeqW-1:0] first_tag;
+        logic set_a, set_b, take_a, take_b, b_older;
         set_a = fail_a_valid_i && (fail_a_dom_i == DomW'(d));
         set_b = fail_b_valid_i && (fail_b_dom_i == DomW'(d));
-        first_tag = fail_tag_q[d];
-        if (set_a && (!failed_q[d] || tag_older(fail_a_tag_i, first_tag))) begin
-          first_tag = fail_a_tag_i;
-        end
-        if (set_b && ((!failed_q[d] && !set_a) || tag_older(fail_b_tag_i, first_tag))) begin
-          first_tag = fail_b_tag_i;
-        end
+        take_a = set_a && (!failed_q[d] || tag_older(fail_a_tag_i, fail_tag_q[d]));
+        b_older = take_a ? b_older_a : tag_older(fail_b_tag_i, fail_tag_q[d]);
+        take_b = set_b && ((!failed_q[d] && !set_a) || b_older);
         if (set_a || set_b) begin
-          failed_q[d]   <= 1'b1;
-          fail_tag_q[d] <= first_tag;
+          failed_q[d] <= 1'b1;
         end else if (fail_clr_i[d]) begin
           failed_q[d] <= 1'b0;
+        end
+        if (take_b) begin
+          fail_tag_q[d] <= fail_b_tag_i;
+        end else if (take_a) begin
+          fail_tag_q[d] <= fail_a_tag_i;
         end
       end
     end
