@@ -606,6 +606,7 @@ module ckb_wr
   end
 
   `CKB_ASSERT(a_commit_in_chain_order, !seq_backward)
+  `CKB_ASSERT(a_done_idx_range, done_valid |-> (done_idx < TrkIdxW'(NumTrk)))
 
   // write-lines awaiting their ack, counted at the pins
   logic [7:0] pin_wacks_q;

@@ -187,8 +187,8 @@ module ckb_wr_alloc
   assign is_write = (e2_q.kind == WL_WRITE);
   assign as_drop = (e2_q.kind == WL_DROP) ||
       (is_write && (flush_i || (e2_ordered_q && dom_failed_i[e2_dom_q])));
-  assign merge_ok = is_write && !as_drop && (cand_q != '0) && mergeable_i[e2_tail_q] &&
-      !freed_i[e2_tail_q];
+  // read through the candidate, which is one-hot at the tail tracker
+  assign merge_ok = is_write && !as_drop && ((cand_q & mergeable_i & ~freed_i) != '0);
   assign need_slot = e2_q.first;
   assign slot_ok = !need_slot || free_slot_valid_i;
   logic [WrSlotW-1:0] port_slot;
@@ -381,6 +381,9 @@ module ckb_wr_alloc
                                                               ))
   `CKB_ASSERT(a_write_mask, (wline_valid_i && (wline_i.kind == WL_WRITE)) |-> (wline_i.mask != '0))
   `CKB_ASSERT(a_merge_claims_port, rd_en_o |-> $past(rd_claim_o))
+  // the merge candidate is the tail tracker alone, whose index is below the table's depth
+  `CKB_ASSERT(a_cand_is_tail, (cand_q & ~(NumTrk'(1) << e2_tail_q)) == '0)
+  `CKB_ASSERT(a_tail_range, do_merge |-> (e2_tail_q < TrkIdxW'(NumTrk)))
 
   // verilator lint_on SYNCASYNCNET
 

@@ -466,7 +466,16 @@ module ckb_wr_btable
     `CKB_ASSERT_HANDSHAKE(a_b_hs, b_valid_o[p], b_ready_i[p], b_payload)
     `CKB_ASSERT(a_b_acked,
                 b_valid_o[p] |-> ((open_q[b_slot_q[p]] == '0) && (wacks_q[b_slot_q[p]] == '0)))
+    `CKB_ASSERT(a_b_slot_range, b_valid_q[p] |-> (b_slot_q[p] < SlotIdxW'(NumSlots)))
   end
+  // indexes of slot and port arrays stay below their depth wherever the value read is used
+  for (genvar s = 0; s < NumSlots; s++) begin : g_slot_sva
+    `CKB_ASSERT(a_pred_range, pred_valid_q[s] |-> (pred_q[s] < SlotIdxW'(NumSlots)))
+  end
+  for (genvar k = 0; k < NumDom; k++) begin : g_key_sva
+    `CKB_ASSERT(a_key_tail_range, key_tail_valid_q[k] |-> (key_tail_q[k] < SlotIdxW'(NumSlots)))
+  end
+  `CKB_ASSERT(a_obs_port_range, obs_valid |-> (int'(obs_port) < NumPorts))
   `CKB_ASSERT(a_first_free, evt_first |-> !busy_q[evt_i.slot])
   `CKB_ASSERT(a_evt_busy, (evt_i.valid && !evt_i.first) |-> busy_q[evt_i.slot])
   `CKB_ASSERT(a_link_sent_copy, link_sent_q == sent_q)

@@ -528,6 +528,7 @@ module ckb_wr_commit
   `CKB_ASSERT(a_dat_room, written |-> dat_push_ready)
   `CKB_ASSERT(a_wack_limit, written |-> (wack_out_q < 7'(MaxWackOutstanding)))
   `CKB_ASSERT(a_pick_spacing, pick |=> !pick)
+  `CKB_ASSERT(a_pick_idx_range, pick |-> (pick_idx < TrkIdxW'(NumTrk)))
   `CKB_ASSERT(a_pick_in_turn, (pick && turn_any && !urgent_any) |-> turn_mask_q[pick_idx])
   // the failed-domain update of one decision lands before the next decision
   `CKB_ASSERT(a_decide_spacing, decide |=> !decide)

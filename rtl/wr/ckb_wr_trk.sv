@@ -442,6 +442,11 @@ module ckb_wr_trk
   `CKB_ASSERT(a_end_frees, (done_valid_i && done_end_i) |=> (state_q[$past(done_idx_i)
                            ] == TRK_IDLE))
   `CKB_ASSERT(a_quiet_no_owner, quiet_o |-> ((holding & ~parked) == '0))
+  // tracker indexes stay below the table's depth wherever the value read is used
+  `CKB_ASSERT(a_acq_idx_range, acq_take |-> (acq_idx < TrkIdxW'(NumTrk)))
+  for (genvar t = 0; t < NumTrk; t++) begin : g_wait_sva
+    `CKB_ASSERT(a_wait_idx_range, (state_q[t] == TRK_WAIT) |-> (wait_idx_q[t] < TrkIdxW'(NumTrk)))
+  end
 
 `ifndef SYNTHESIS
   // at most one tracker per line requests or holds ownership
