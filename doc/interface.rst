@@ -344,8 +344,8 @@ Write engine behaviour seen at the fabric
 
 Each written line takes one of 48 write trackers and issues get-ownership at once, in parallel with
 every other tracker. A tracker commits when it owns its line, is at the head of its domain's chain,
-and one release-class credit and two DAT out credits are free. Commit sends the write-line on REQ and
-its two data beats on DAT out. The write-line ends the bridge's ownership of the line, because the
+and the bridge's outbound queues have room for its messages. Commit sends the write-line on REQ and
+its two data beats on DAT out, each as soon as a credit of its pool is free. The write-line ends the bridge's ownership of the line, because the
 bridge never holds dirty data. The head token passes to the next line of the chain one cycle after a
 commit, so one chain commits a line every two cycles. At most 127 write-lines await their write-ack
 at once, and commit stalls at that limit.
@@ -652,7 +652,7 @@ answer never waits for a commit or a request credit.
      - an outstanding get-ownership notes that it was snooped
    * - owned by the head of its chain, also while being merged into
      - PENDING
-     - the line commits with top priority as soon as credits allow
+     - the line commits with top priority
    * - owned, not the head, waiting behind an older write or being merged into
      - RETURNED
      - the tracker gives the line up, counts a retry and requests it again
@@ -668,6 +668,155 @@ arrives after its get-ownership was snooped is ended at once: the line commits i
 head, and is released with a retry counted otherwise. After ``RETRY_MAX`` give-ups (register, reset
 4) a tracker issues its final get-ownership only when it is the head of its chain. A head tracker is
 never given up, so every write completes after at most ``RETRY_MAX + 1`` grants.
+
+Performance
+-----------
+
+Full-line writes to unshared lines on one ID, with a 60-cycle home round trip, sustain at least 90%
+of 32 bytes per cycle, which is 0.45 lines per cycle. One chain commits a line every two cycles and
+DAT out carries two beats per line, so 0.5 lines per cycle is the ceiling. The figures below were
+measured by ``test_x1_perf`` and ``test_x4_perf`` (``make test``) with the testbench's home granting
+32 credits per REQ class and 64 on DAT out, with its round trip and credit loop both set to 60 cycles
+and no jitter. The sustained rate is taken from the end of the 200th line's W data to the end of the
+last line's, and the whole-run rate from the first W beat to the last.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build and ports
+     - Lines
+     - Sustained
+     - First to last W
+     - Ports finish within
+   * - one-port
+     - 1,200
+     - 0.978
+     - 0.981
+     - 
+   * - four-port, four ports at weight 1
+     - 1,280
+     - 0.979
+     - 0.990
+     - 62 cycles (2.4% of the run)
+   * - four-port, two ports at weight 1
+     - 1,280
+     - 0.978
+     - 0.980
+     - 49 cycles (1.9% of the run)
+
+Rates are fractions of 32 bytes per cycle. A 128-bit port carries at most 16 bytes per cycle, so the
+four-port figure is taken over two or four ports.
+
+Write tracker budget
+~~~~~~~~~~~~~~~~~~~~
+
+A write tracker is busy from its allocation to the cycle after its commit decision. At 0.45 lines per
+cycle the 48 trackers allow 107 cycles per line. Each stage below is counted between the cycles in
+which its two events are seen, at the fabric pins where named. The four-port column is the run with
+four ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - One-port, mean
+     - Four-port, mean
+     - Least seen
+   * - allocation to get-ownership at the pins
+     - 3.0
+     - 4.1
+     - 3
+   * - get-ownership to grant, both at the pins (the home's round trip)
+     - 62.0
+     - 62.0
+     - 61
+   * - grant at the pins to commit pick
+     - 25.1
+     - 20.8
+     - 4
+   * - commit pick to commit decision
+     - 4.0
+     - 4.0
+     - 4
+   * - decision to free tracker
+     - 1
+     - 1
+     - 1
+   * - tracker lifetime
+     - 95.1
+     - 92.0
+     - 75
+   * - decision to write-line at the pins
+     - 2.0
+     - 2.0
+     - 2
+   * - decision to the line's last data beat at the pins
+     - 3.0
+     - 3.0
+     - 3
+
+A line spends at least 12 cycles in the bridge besides the home's round trip. The rest of the mean is
+the wait for the head of the chain, because one ID commits at most one line every two cycles and
+lines arrive nearly as fast. Acquire flits wait a cycle more on the four-port build because they
+share REQ with the write-lines of four chains.
+
+Outbound credit loops
+~~~~~~~~~~~~~~~~~~~~~
+
+A pool of *C* credits whose credits come back *L* cycles after their flit was on the pins sustains
+*C* / (*L* + 3) flits per cycle. The 3 cycles are the bridge's own share of the loop: a credit pulse
+on the pins in cycle *c* is counted in the pool's counter at the end of cycle *c* + 1, a pick in cycle
+*c* + 2 can spend it, and the flit is on the pins in cycle *c* + 3. The write engine's commit pick
+takes no credit. It reserves room in the outbound queues, and each flit waits there for its credit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pool
+     - Flits per line
+     - Needed at 0.45 lines per cycle
+     - Credits in the test
+     - Loop *L* + 3 in the test
+     - Sustains, flits per cycle
+     - Mean credits idle at the bridge
+   * - REQ acquire class
+     - 1
+     - 0.45
+     - 32
+     - 64
+     - 0.50
+     - 3.0
+   * - REQ release class
+     - 1
+     - 0.45
+     - 32
+     - 64
+     - 0.50
+     - 2.4
+   * - DAT out
+     - 2
+     - 0.9
+     - 64
+     - 64
+     - 1.0
+     - 3.8
+
+The idle means are from the one-port run. The rest of each pool, 29 to 60 credits, is in flight
+between the bridge and the fabric, so none of the three pools ran dry in the sustained window.
+
+Conditions of use for the write rate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+To sustain 0.45 lines per cycle, the fabric must grant at least 0.45 (*L* + 3) credits in each REQ
+class and 0.9 (*L* + 3) credits on DAT out, rounded up, where *L* is its own credit loop in cycles
+from a flit on the bridge's pins to the credit pulse that returns it. A loop of 61 cycles, as in the
+test, needs 29 and 58. Because a pool counts at most 64 credits, DAT out holds the rate only for
+*L* up to 68 cycles and each REQ class for *L* up to 139. To reach the ceiling of 0.5 lines per cycle
+the pools need 0.5 (*L* + 3) and *L* + 3 credits.
+
+The home's round trip *R*, from get-ownership on the pins to grant on the pins, must stay at or below
+95 cycles, so that the 48 trackers cover 0.45 lines per cycle with the 12 cycles that a line spends in
+the bridge. Time that lines of one chain wait for each other counts against the same budget.
 
 Errors and safety
 -----------------
