@@ -343,3 +343,42 @@ Model findings
      - None needed. The architecture already makes every wait point to an older tracker, and the
        cycle model's liveness check fails as soon as a wait also counts a younger one.
      - cycle model run. Top level not yet covered
+
+Throughput review
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - T1. Full-line writes on one ID with a 60-cycle credit loop. The commit pick took the
+       release-class and DAT out credits, so a credit pulse reached the pins again as a flit only 9
+       cycles later (pin register, counter, a registered flag, four commit stages, the queue and the
+       pin register). 32 release credits then carried 0.45 lines per cycle, exactly the target, and
+       the one-port test passed at 0.915 only with the start-up fill in its window.
+     - medium
+     - The commit pick reserves room in the outbound queues and takes no credit. The fabric port
+       checks each flit's credit as it leaves, so the bridge's share of every outbound loop is 3
+       cycles. This replaces the P5 decision that the release credit is taken at commit select, which
+       the cycle model still follows.
+     - ``test_x1_perf``, ``test_x4_perf``, both with the rate taken after the first 200 lines
+   * - T2. Four ports with equal weights and one ID each, every port capped at 12 trackers. The commit
+       pick rotated over tracker numbers, so a port whose heads were passed over held its trackers
+       longer and took fewer lines. The ports finished up to 245 cycles apart and the four-port
+       rate was 0.879.
+     - medium
+     - Ports take commit turns by their QoS weights. The turn moves at a pick and its tracker mask is
+       registered for the next pick two cycles later. When the turn's port has nothing ready any
+       other ready tracker is picked.
+     - ``test_x4_perf``, which fails if the ports finish more than 3% of the run apart
+   * - T3. A line of a failed domain ending in the commit stage in the same cycle as a dropped entry
+       of that domain at the intake. The commit stage's tag was compared with the tag that the intake's
+       comparison had just chosen, two comparisons in series, and the one-port netlist missed setup
+       by 6.1 ps at nine failed-domain tag registers.
+     - low
+     - The three comparisons run side by side and the result selects the new tag.
+     - ``make synth``, ``test_x1_review``, ``test_x1_errors``
