@@ -78,3 +78,44 @@ async def full_line_write_throughput_two_ports(dut):
         await env.set_qos(port, value, apply=False)
     await env.apply()
     await measure(dut, env, budget, range(2), 2 * LINES_PER_PORT)
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def full_line_writes_follow_port_weights(dut):
+    env = X4Env(dut, seed=173, round_trip=60, credit_loop=60, backpressure=0, gaps=0)
+    await env.start()
+
+    # Port 0 at weight 2 and the others at 1, with trackers and burst slots for the shares that
+    # the weights give. A slot is held until the B handshake, about 160 cycles per line here.
+    weights = (2, 1, 1, 1)
+    trackers = (18, 10, 10, 10)
+    slots = (36, 20, 20, 20)
+    for port in range(PORTS):
+        value = qos_value(weight=weights[port], wr_trk=trackers[port], rd_trk=12,
+                          wr_slot=slots[port], rd_slot=16)
+        await env.set_qos(port, value, apply=False)
+    await env.apply()
+
+    handles = {port: [] for port in range(PORTS)}
+    for port in range(PORTS):
+        for number in range(LINES_PER_PORT):
+            handles[port].append(env.write(awid=0, addr=0x100_0000 * (port + 1) + 64 * number,
+                                           length=4, port=port))
+    await env.wait_all(timeout_cycles=40000)
+
+    # Lines each port completes while every port still has lines to send
+    ends = sorted(handle.w_done_cycle for port in range(PORTS) for handle in handles[port])
+    start = ends[WINDOW_SKIP - 1]
+    stop = min(env.ports[p].w_last_cycle for p in range(PORTS))
+    counts = [sum(1 for handle in handles[p] if start < handle.w_done_cycle <= stop)
+              for p in range(PORTS)]
+    share = [count / sum(counts) for count in counts]
+    expect = [weight / sum(weights) for weight in weights]
+    dut._log.info("lines per port from cycle %d to %d: %s, shares %s, weights give %s", start,
+                  stop, counts, [f"{value:.3f}" for value in share],
+                  [f"{value:.3f}" for value in expect])
+    for port in range(PORTS):
+        if abs(share[port] - expect[port]) > 0.1 * expect[port]:
+            env.error(f"port {port} took {share[port]:.3f} of the lines, its weight gives "
+                      f"{expect[port]:.3f}")
+    await env.finish()
