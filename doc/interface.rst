@@ -1010,7 +1010,8 @@ and slot.
 The port arbiter takes write lines and read pieces from the four ports by weighted round robin. A
 port's weight is the number of entries it may send per turn, and a weight of 0 acts as 1. A port keeps
 its turn only while it has an entry that its caps allow. The entries of one burst keep their order,
-and entries of different ports interleave.
+and entries of different ports interleave. The write engine's commit pick gives the ports turns by the same
+weights, among the trackers that are ready to commit.
 
 .. list-table::
    :header-rows: 1
