@@ -178,51 +178,61 @@ module ckb_wr_commit
   assign pick_idx_o = pick_idx;
 
   // PORT TURNS
-  // The turn moves on at a pick, so the mask it selects is registered and ready for the next pick
-  // two cycles later. A port keeps its turn for its weight in picks.
+  // A port keeps its turn for its weight in picks while it has a tracker ready. The turn moves in
+  // the cycle after a pick, from registered state only, and its mask is ready for the next pick
+  // two cycles after the last.
   if (NumPorts > 1) begin : g_turns
     localparam int unsigned PortIdxW = $clog2(NumPorts);
 
     logic [PortIdxW-1:0] turn_q, turn_d, next_port;
     logic [3:0] left_q;
-    logic [NumPorts-1:0] port_ready;
+    logic pick_q, turn_hit_q, turn_move;
+    logic [NumPorts-1:0] port_ready, port_ready_q;
     logic [PortIdxW-1:0] trk_port[NumTrk];
 
     for (genvar t = 0; t < NumTrk; t++) begin : g_trk_port
       assign trk_port[t] = info_i[t].domain[DomW-1-:PortIdxW];
     end
 
-    always_comb begin
-      port_ready = '0;
-      for (int unsigned t = 0; t < NumTrk; t++) begin
-        port_ready[trk_port[t]] = port_ready[trk_port[t]] | eligible[t];
+    for (genvar p = 0; p < NumPorts; p++) begin : g_ready
+      logic [NumTrk-1:0] member;
+
+      for (genvar t = 0; t < NumTrk; t++) begin : g_member
+        assign member[t] = (trk_port[t] == PortIdxW'(p));
       end
+
+      assign port_ready[p] = ((eligible & member) != '0);
     end
 
     // first port after the turn's own with a ready tracker, else simply the next one
     always_comb begin
       next_port = turn_q + 1'b1;
       for (int unsigned k = NumPorts - 1; k >= 1; k--) begin
-        if (port_ready[PortIdxW'(turn_q+PortIdxW'(k))]) begin
+        if (port_ready_q[PortIdxW'(turn_q+PortIdxW'(k))]) begin
           next_port = PortIdxW'(turn_q + PortIdxW'(k));
         end
       end
     end
 
-    assign turn_d = (pick && !(turn_any && (left_q != '0))) ? next_port : turn_q;
+    assign turn_move = pick_q && !(turn_hit_q && (left_q != '0));
+    assign turn_d = turn_move ? next_port : turn_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
+        pick_q <= 1'b0;
+        turn_hit_q <= 1'b0;
+        port_ready_q <= '0;
         turn_q <= '0;
         left_q <= '0;
         turn_mask_q <= '0;
       end else begin
-        if (pick) begin
-          if (turn_any && (left_q != '0)) begin
-            left_q <= left_q - 1'b1;
-          end else begin
-            left_q <= (weight_i[next_port] == '0) ? '0 : weight_i[next_port] - 1'b1;
-          end
+        pick_q <= pick;
+        turn_hit_q <= pick && turn_any;
+        port_ready_q <= port_ready;
+        if (turn_move) begin
+          left_q <= (weight_i[next_port] == '0) ? '0 : weight_i[next_port] - 1'b1;
+        end else if (pick_q) begin
+          left_q <= left_q - 1'b1;
         end
         turn_q <= turn_d;
         for (int unsigned t = 0; t < NumTrk; t++) begin
