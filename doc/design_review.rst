@@ -371,9 +371,10 @@ Throughput review
        longer and took fewer lines. The ports finished up to 245 cycles apart and the four-port
        rate was 0.879.
      - medium
-     - Ports take commit turns by their QoS weights. The turn moves at a pick and its tracker mask is
-       registered for the next pick two cycles later. When the turn's port has nothing ready any
-       other ready tracker is picked.
+     - Ports take commit turns by their QoS weights. The turn moves in the cycle after a pick, from
+       registered state, and its tracker mask is ready for the next pick. When the turn's port has
+       nothing ready any other ready tracker is picked. A first version moved the turn in the pick's
+       own cycle and missed setup by 2 ns on the four-port build.
      - ``test_x4_perf``, which fails if the ports finish more than 3% of the run apart
    * - T3. A line of a failed domain ending in the commit stage in the same cycle as a dropped entry
        of that domain at the intake. The commit stage's tag was compared with the tag that the intake's
