@@ -818,6 +818,13 @@ The home's round trip *R*, from get-ownership on the pins to grant on the pins, 
 95 cycles, so that the 48 trackers cover 0.45 lines per cycle with the 12 cycles that a line spends in
 the bridge. Time that lines of one chain wait for each other counts against the same budget.
 
+A write burst slot is held from the burst's first line to its B handshake, which adds the write-ack's
+round trip to the tracker's lifetime. In a run of the four-port weight test (``test_x4_perf``) with
+the port at weight 2 limited to 24 slots, that port carried 0.153 one-line bursts per cycle, so a slot
+was held about 157 cycles. A port's share of full-line writes therefore needs about 157 slots per line
+per cycle, and with the reset cap of 24 slots one port carries at most about 0.15 lines per cycle
+whatever its weight. The weight test now gives that port 36 slots.
+
 Errors and safety
 -----------------
 
