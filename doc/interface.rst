@@ -707,7 +707,7 @@ last line's, and the whole-run rate from the first W beat to the last.
 Rates are fractions of 32 bytes per cycle. A 128-bit port carries at most 16 bytes per cycle, so the
 four-port figure is taken over two or four ports. Ports with equal weights and equal work finish
 within 3% of the run of each other, and ports whose caps leave them lines to send take shares of the
-lines in proportion to their weights.
+lines in proportion to their weights, each within a tenth of its share.
 
 Write tracker budget
 ~~~~~~~~~~~~~~~~~~~~
