@@ -157,11 +157,11 @@ module ckb_order_chain
     end else begin
       for (int unsigned d = 0; d < NumDom; d++) begin
         logic set_a, set_b, take_a, take_b, b_older;
-        set_a = fail_a_valid_i && (fail_a_dom_i == DomW'(d));
-        set_b = fail_b_valid_i && (fail_b_dom_i == DomW'(d));
-        take_a = set_a && (!failed_q[d] || tag_older(fail_a_tag_i, fail_tag_q[d]));
+        set_a   = fail_a_valid_i && (fail_a_dom_i == DomW'(d));
+        set_b   = fail_b_valid_i && (fail_b_dom_i == DomW'(d));
+        take_a  = set_a && (!failed_q[d] || tag_older(fail_a_tag_i, fail_tag_q[d]));
         b_older = take_a ? b_older_a : tag_older(fail_b_tag_i, fail_tag_q[d]);
-        take_b = set_b && ((!failed_q[d] && !set_a) || b_older);
+        take_b  = set_b && ((!failed_q[d] && !set_a) || b_older);
         if (set_a || set_b) begin
           failed_q[d] <= 1'b1;
         end else if (fail_clr_i[d]) begin

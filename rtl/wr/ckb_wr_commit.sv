@@ -10,7 +10,7 @@ module ckb_wr_commit
 ) (
     input logic       clk_i,
     input logic       rst_ni,
-    input logic [3:0] weight_i[NumPorts],  // commit picks per turn of each port
+    input logic [3:0] weight_i[NumPorts], // commit picks per turn of each port
 
     // TRACKER TABLE
     input  logic          [ NumTrk-1:0] rdy_write_i,
