@@ -33,8 +33,11 @@ module ckb_wr
     output ckb_dat_hdr_t                 dato_hdr_o,
     output logic         [    HalfW-1:0] dato_data_o,
     output logic         [HalfBytes-1:0] dato_par_o,
+    // verilator lint_off UNUSEDSIGNAL
+    // not used, because the fabric port checks credits where the flits leave
     input  logic         [     CrdW-1:0] rel_crd_i,     // free release-class credits
     input  logic         [     CrdW-1:0] dat_crd_i,     // free DAT out credits
+    // verilator lint_on UNUSEDSIGNAL
     input  logic                         rsp_valid_i,   // grant or write-ack, always taken
     input  ckb_flit_t                    rsp_flit_i,
     input  logic                         snp_valid_i,
@@ -46,6 +49,7 @@ module ckb_wr
 
     // CONFIGURATION AND CONTROL
     input ckb_dmode_e [NumPorts-1:0] dmode_i,
+    input logic [3:0] weight_i[NumPorts],  // QoS weight of each port
     input logic [3:0] retry_max_i,
     input logic link_up_i,
     input logic flush_i,
@@ -353,10 +357,12 @@ module ckb_wr
   logic commit_quiet;
 
   ckb_wr_commit #(
-      .NumTrk(NumTrk)
+      .NumPorts(NumPorts),
+      .NumTrk  (NumTrk)
   ) u_commit (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .weight_i       (weight_i),
       .rdy_write_i    (rdy_write),
       .rdy_rel_i      (rdy_rel),
       .rdy_retry_i    (rdy_retry),
@@ -384,8 +390,6 @@ module ckb_wr
       .dato_hdr_o     (dato_hdr_o),
       .dato_data_o    (dato_data_o),
       .dato_par_o     (dato_par_o),
-      .rel_crd_i      (rel_crd_i),
-      .dat_crd_i      (dat_crd_i),
       .line_end_o     (line_end),
       .fail_valid_o   (commit_fail_valid),
       .fail_dom_o     (commit_fail_dom),
@@ -602,6 +606,7 @@ module ckb_wr
   end
 
   `CKB_ASSERT(a_commit_in_chain_order, !seq_backward)
+  `CKB_ASSERT(a_done_idx_range, done_valid |-> (done_idx < TrkIdxW'(NumTrk)))
 
   // write-lines awaiting their ack, counted at the pins
   logic [7:0] pin_wacks_q;
