@@ -47,8 +47,10 @@ beats. Its APB, fabric and fault signals are those of the one-port variant. One 
 at most 16 bytes per cycle, half of the fabric's rate.
 
 While ``rst_ni`` is low, and until the internal reset is released, every ready, valid and credit
-output is low and no port accepts a transfer. A transfer presented in the first cycle after reset is
-accepted normally once the port raises its ready, and waits for fabric credits as usual.
+output is low and no port accepts a transfer. These outputs are gated by the internal reset, so
+while it is asserted they do not depend on the state of any other flop. A transfer presented in the
+first cycle after reset is accepted normally once the port raises its ready, and waits for fabric
+credits as usual.
 
 Ports of the one-port variant
 -----------------------------
@@ -288,9 +290,18 @@ stay written.
 
 Bursts of a shape the bridge does not perform are answered SLVERR without fabric traffic and without
 a fault: a reserved BURST code, a WRAP length other than 2, 4, 8 or 16 beats, a WRAP start address not
-aligned to SIZE, and a SIZE wider than the bus. ``WLAST`` is not checked against LEN. A burst ends
-after LEN + 1 beats, except a burst with a corrupted ID, LEN or shape byte, whose beats are taken up
-to ``WLAST``.
+aligned to SIZE, and a SIZE wider than the bus. A burst ends after LEN + 1 beats, except a burst
+with a corrupted ID, LEN or shape byte, whose beats are taken up to ``WLAST``.
+
+``WLAST`` must agree with LEN. A ``WLAST`` on any beat but the last of the burst, or a last beat
+without ``WLAST``, is the fatal fault ``FC_WLAST`` with the port as index. The burst still ends after
+LEN + 1 beats. The line that holds the disagreeing beat and every later line of the burst become one
+dropped entry, so a performed burst is answered SLVERR and lines handed on earlier stay written. A
+burst that is not performed keeps its response. The port's W beats can no longer be paired with
+their bursts, so from then on until reset every later line of the port is dropped in the same way
+and no further write of the port reaches the fabric. Only the first disagreement of a port is
+reported. A beat whose ``WLAST`` parity is wrong is reported as ``FC_W_PAR`` and its ``WLAST`` is
+not compared, and the beats of a burst with a corrupted ID, LEN or shape byte are never compared.
 
 An AW or AR reports at most one fault, in this order of priority: control parity, then address or
 attribute parity, then window miss. In the safe state a window miss is still logged but the burst is
@@ -759,6 +770,10 @@ read.
      - ``FC_GRANT_ERR``, ``FC_WACK_ERR``
      - grant or write-ack with error status
      - SLVERR, logged
+   * - 28
+     - ``FC_WLAST``
+     - ``WLAST`` disagrees with LEN
+     - fatal, rest of the burst and later lines of the port dropped, SLVERR
 
 W parity errors on the beats of a burst that is not performed are still reported (``FC_W_PAR``), and
 the burst keeps its DECERR or SLVERR. The 16-cycle bound holds for every fault code, window misses
@@ -768,8 +783,8 @@ included.
 after the status was last all clear is recorded with its code and index (tracker, slot or port). In a
 cycle with several faults every status bit is set and the fault of the lowest-numbered source is
 reported on ``fault_code_o``. The others set only their status bits. The sources are numbered in
-this order: per port, its AW, W, AR and B or R egress checks; then the write engine, the read engine,
-the fabric port, the controller, the watchdog and a forced timeout.
+this order: per port, its AW, W, AR, B or R egress and WLAST checks; then the write engine, the read
+engine, the fabric port, the controller, the watchdog and a forced timeout.
 
 Timeouts count in ticks of a free-running prescaler of ``TICK_DIV`` cycles. A grant, write-ack or
 read data still missing after ``TIMEOUT`` ticks is a fatal timeout. The detection time therefore
@@ -787,6 +802,14 @@ never ahead of their write-line, and that no B response leaves while a write-lin
 unacknowledged. The first ordered write-line of a domain after reset sets its starting point. After
 a forced end the write-ack and B checks stop, because write-acks may have been lost, and the
 write-line order check stays on.
+
+When a newer burst's line merges into the tracker that holds an older burst's line, the write-line
+carries only the newer burst's slot. The write engine therefore reports every such merge with both
+slots, and the watchdog then checks that the older burst's B leaves only after the next write-line
+sent for the newer slot is acknowledged. If a third burst's line later merges into the same tracker,
+the check passes on to the third burst's slot. If the merged line ends unwritten, the newer slot's B
+ends the check. The watchdog does not check that a B waits for a write-line that has not yet been
+sent.
 
 Error injection arms a one-shot single-bit flip through ``INJ_CTRL``. The flip acts on the next
 transfer at the chosen point and changes the real traffic.

@@ -251,7 +251,8 @@ package ckb_pkg;
     FC_LINK_LOST     = 5'd24,
     FC_WIN_MISS      = 5'd25,
     FC_GRANT_ERR     = 5'd26,
-    FC_WACK_ERR      = 5'd27
+    FC_WACK_ERR      = 5'd27,
+    FC_WLAST         = 5'd28
   } ckb_fault_e;
 
   // Classes that are fatal out of reset; the promote register adds more.
@@ -261,7 +262,7 @@ package ckb_pkg;
       (32'd1 << FC_DATO_HDR_PAR) | (32'd1 << FC_SRSP_EGR_PAR) | (32'd1 << FC_B_EGR_PAR) |
       (32'd1 << FC_R_HDR_PAR) | (32'd1 << FC_TO_GRANT) | (32'd1 << FC_TO_WACK) |
       (32'd1 << FC_TO_RDATA) | (32'd1 << FC_WDOG) | (32'd1 << FC_PROTO) |
-      (32'd1 << FC_LINK_LOST);
+      (32'd1 << FC_LINK_LOST) | (32'd1 << FC_WLAST);
 
   // Classes whose occurrence means a message the home may wait on was lost
   localparam logic [NumFaultCodes-1:0] ForcedEndCodes =
@@ -310,6 +311,13 @@ package ckb_pkg;
     logic [TxnW-1:0] txn;
     logic err;
   } ckb_obs_t;
+
+  // A line of an older burst merged into a newer burst's tracker
+  typedef struct packed {
+    logic valid;
+    logic [WrSlotW-1:0] old_slot;
+    logic [WrSlotW-1:0] new_slot;
+  } ckb_merge_obs_t;
 
   // CONTROLLER
   typedef enum logic [1:0] {

@@ -170,6 +170,7 @@
 #define CKB_FC_WIN_MISS          25u
 #define CKB_FC_GRANT_ERR         26u
 #define CKB_FC_WACK_ERR          27u
+#define CKB_FC_WLAST             28u
 
 #define CKB_FAULT_BIT(code)      (1u << (code))
 
@@ -182,7 +183,8 @@
    CKB_FAULT_BIT(CKB_FC_B_EGR_PAR) | CKB_FAULT_BIT(CKB_FC_R_HDR_PAR) |       \
    CKB_FAULT_BIT(CKB_FC_TO_GRANT) | CKB_FAULT_BIT(CKB_FC_TO_WACK) |          \
    CKB_FAULT_BIT(CKB_FC_TO_RDATA) | CKB_FAULT_BIT(CKB_FC_WDOG) |             \
-   CKB_FAULT_BIT(CKB_FC_PROTO) | CKB_FAULT_BIT(CKB_FC_LINK_LOST))
+   CKB_FAULT_BIT(CKB_FC_PROTO) | CKB_FAULT_BIT(CKB_FC_LINK_LOST) |           \
+   CKB_FAULT_BIT(CKB_FC_WLAST))
 
 /* Classes that count as a forced end and block resume until reset */
 #define CKB_FORCED_END_CODES                                                 \

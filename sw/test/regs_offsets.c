@@ -83,6 +83,7 @@ static const struct named header[] = {
     {"FC_WIN_MISS", CKB_FC_WIN_MISS},
     {"FC_GRANT_ERR", CKB_FC_GRANT_ERR},
     {"FC_WACK_ERR", CKB_FC_WACK_ERR},
+    {"FC_WLAST", CKB_FC_WLAST},
     {"FatalDefault", CKB_FATAL_DEFAULT},
     {"ForcedEndCodes", CKB_FORCED_END_CODES},
     {"INJ_AW", CKB_INJ_AW},
@@ -202,8 +203,8 @@ static void check_fields(void) {
 
   check_equal("FAULT_FIRST code mask", CKB_FAULT_FIRST_CODE_MASK,
               field_mask(package_value("FaultCodeW"), CKB_FAULT_FIRST_CODE_SHIFT));
-  check(CKB_FC_WACK_ERR < package_value("NumFaultCodes"), "fault codes fit FAULT_STATUS",
-        CKB_FC_WACK_ERR, package_value("NumFaultCodes"));
+  check(CKB_FC_WLAST < package_value("NumFaultCodes"), "fault codes fit FAULT_STATUS",
+        CKB_FC_WLAST, package_value("NumFaultCodes"));
   check_equal("DOM_FAILED covers every domain", 2ul * 32ul, CKB_NUM_DOM);
 }
 
