@@ -315,8 +315,9 @@ package ckb_pkg;
   // A line of an older burst merged into a newer burst's tracker
   typedef struct packed {
     logic valid;
-    logic [WrSlotW-1:0] old_slot;
-    logic [WrSlotW-1:0] new_slot;
+    logic [TrkW-1:0] trk;          // tracker merged into
+    logic [WrSlotW-1:0] old_slot;  // its slot before the merge
+    logic [WrSlotW-1:0] new_slot;  // the newer burst's slot, carried from now on
   } ckb_merge_obs_t;
 
   // CONTROLLER

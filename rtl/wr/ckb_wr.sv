@@ -63,7 +63,8 @@ module ckb_wr
     output ckb_fault_t [3:0] fault_o,
     input  ckb_inj_t         inj_i,
     output logic             inj_fire_o,
-    output ckb_obs_t         obs_b_o           // B handshake, txn is the burst slot
+    output ckb_obs_t         obs_b_o,          // B handshake, txn is the burst slot
+    output ckb_merge_obs_t   obs_merge_o       // a newer burst's line joined an older slot's tracker
 );
 
   import ckb_wr_pkg::*;
@@ -569,6 +570,14 @@ module ckb_wr
       end
     end
   end
+
+  // MERGE EVENTS FOR THE WATCHDOG
+  assign obs_merge_o = '{
+          valid: slot_evt.valid && slot_evt.merge_old,
+          trk: TrkW'(merge_idx),
+          old_slot: slot_evt.old_slot,
+          new_slot: slot_evt.slot
+      };
 
   // ASSERTIONS
   `include "ckb_assert.svh"
