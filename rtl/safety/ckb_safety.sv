@@ -12,6 +12,7 @@ module ckb_safety
     input ckb_obs_t                obs_wrline_i,
     input ckb_obs_t                obs_wack_i,
     input ckb_obs_t                obs_b_i,
+    input ckb_merge_obs_t          obs_merge_i,
 
     // REGISTERS
     input  ckb_glb_cfg_t                       glb_cfg_i,
@@ -145,6 +146,7 @@ module ckb_safety
       .obs_wrline_i(obs_wrline_i),
       .obs_wack_i  (obs_wack_i),
       .obs_b_i     (obs_b_i),
+      .obs_merge_i (obs_merge_i),
       .inj_en_i    (inj_cur.armed && (inj_cur.point == INJ_WDOG)),
       .inj_bit_i   (inj_cur.bit_idx[2:0]),
       .inj_fire_o  (wdog_fire),

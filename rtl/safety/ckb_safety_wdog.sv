@@ -8,6 +8,7 @@ module ckb_safety_wdog
     input ckb_obs_t obs_wrline_i,
     input ckb_obs_t obs_wack_i,
     input ckb_obs_t obs_b_i,
+    input ckb_merge_obs_t obs_merge_i,
 
     input  logic       inj_en_i,   // flip one sequence bit of the next checked write-line
     input  logic [2:0] inj_bit_i,
@@ -24,6 +25,18 @@ module ckb_safety_wdog
   logic [NumDom-1:0][SeqW-1:0] commit_q, commit_d;  // last committed sequence number
   logic [NumDom-1:0][SeqW-1:0] ack_q, ack_d;  // last acknowledged sequence number
   logic [NumWrSlot-1:0][SlotCntW-1:0] slot_cnt_q, slot_cnt_d;  // write-lines awaiting their ack
+
+  // MERGED SLOT STATE
+  // A slot whose line was merged into a newer burst's tracker waits first for that tracker's
+  // write-line, which carries the newer slot, and then for the acks of the newer slot up to it.
+  ckb_merge_obs_t merge_q;
+  logic [NumWrSlot-1:0] link_wait_q, link_wait_d;  // write-line of the link not yet sent
+  logic [NumWrSlot-1:0][TrkW-1:0] link_trk_q, link_trk_d;
+  logic [NumWrSlot-1:0][WrSlotW-1:0] link_slot_q, link_slot_d;
+  logic [NumWrSlot-1:0][SlotCntW-1:0] link_cnt_q, link_cnt_d;  // acks of the newer slot still due
+  logic [SlotCntW-1:0] wl_cnt_next;
+  logic [SlotCntW-1:0] b_link_cnt;
+  logic merge_ok;
 
   logic [    DomW-1:0] wl_dom;
   logic [    DomW-1:0] wa_dom;
@@ -85,7 +98,20 @@ module ckb_safety_wdog
     end
   end
 
-  assign b_err = b_slot_ok && (b_cnt != '0);
+  // The link count of the B's slot, less an ack that arrives in the same cycle
+  always_comb begin
+    b_link_cnt = '0;
+    for (int unsigned slot = 0; slot < NumWrSlot; slot++) begin
+      if (b_slot == WrSlotW'(slot)) begin
+        b_link_cnt = link_cnt_q[slot];
+        if (wa_slot_ok && (wa_slot == link_slot_q[slot]) && (link_cnt_q[slot] != '0)) begin
+          b_link_cnt = link_cnt_q[slot] - 1'b1;
+        end
+      end
+    end
+  end
+
+  assign b_err = b_slot_ok && ((b_cnt != '0) || (b_link_cnt != '0));
 
   // STATE UPDATE
   always_comb begin
@@ -138,6 +164,86 @@ module ckb_safety_wdog
     end
   end
 
+  // MERGE LINKS
+  // Taken through a flop, because the event comes from the intake logic of the write engine.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merge_q <= '0;
+    end else begin
+      merge_q <= obs_merge_i;
+    end
+  end
+
+  assign merge_ok = merge_q.valid && (merge_q.old_slot < WrSlotW'(NumWrSlot)) &&
+      (merge_q.new_slot < WrSlotW'(NumWrSlot));
+
+  // Write-lines of one slot are acknowledged in order, so the link waits for every ack of the newer
+  // slot that is due once its write-line has left.
+  always_comb begin
+    wl_cnt_next = '0;
+    for (int unsigned slot = 0; slot < NumWrSlot; slot++) begin
+      if (wl_slot == WrSlotW'(slot)) begin
+        wl_cnt_next = slot_cnt_d[slot];
+      end
+    end
+  end
+
+  // The merge is seen a cycle late, so a write-line or B of the newer slot in that cycle is taken
+  // as coming after it.
+  always_comb begin
+    link_wait_d = link_wait_q;
+    link_trk_d  = link_trk_q;
+    link_slot_d = link_slot_q;
+    link_cnt_d  = link_cnt_q;
+
+    for (int unsigned slot = 0; slot < NumWrSlot; slot++) begin
+      if (b_slot_ok && (b_slot == WrSlotW'(slot))) begin
+        link_wait_d[slot] = 1'b0;
+        link_cnt_d[slot]  = '0;
+      end else begin
+        if (merge_ok && (merge_q.old_slot == WrSlotW'(slot))) begin
+          link_wait_d[slot] = 1'b1;
+          link_trk_d[slot]  = merge_q.trk;
+          link_slot_d[slot] = merge_q.new_slot;
+          link_cnt_d[slot]  = '0;
+        end else if (link_wait_q[slot] && merge_ok && (merge_q.trk == link_trk_q[slot]) &&
+                     (merge_q.old_slot == link_slot_q[slot])) begin
+          // A further merge into the same tracker passes the wait on to the newest slot
+          link_slot_d[slot] = merge_q.new_slot;
+        end
+
+        if (link_wait_d[slot]) begin
+          if (wl_slot_ok && (wl_slot == link_slot_d[slot])) begin
+            link_wait_d[slot] = 1'b0;
+            link_cnt_d[slot]  = wl_cnt_next;
+          end else if (b_slot_ok && (b_slot == link_slot_d[slot])) begin
+            link_wait_d[slot] = 1'b0;
+          end
+        end else if (link_cnt_q[slot] != '0) begin
+          if (b_slot_ok && (b_slot == link_slot_q[slot])) begin
+            link_cnt_d[slot] = '0;
+          end else if (wa_slot_ok && (wa_slot == link_slot_q[slot])) begin
+            link_cnt_d[slot] = link_cnt_q[slot] - 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_wait_q <= '0;
+      link_trk_q  <= '0;
+      link_slot_q <= '0;
+      link_cnt_q  <= '0;
+    end else begin
+      link_wait_q <= link_wait_d;
+      link_trk_q  <= link_trk_d;
+      link_slot_q <= link_slot_d;
+      link_cnt_q  <= link_cnt_d;
+    end
+  end
+
   // FAULT
   always_comb begin
     fault_d = '0;
@@ -172,5 +278,6 @@ module ckb_safety_wdog
   `CKB_ASSERT(a_ack_slot_in_range, obs_wack_i.valid |-> wa_slot_ok)
   `CKB_ASSERT(a_b_slot_in_range, obs_b_i.valid |-> b_slot_ok)
   `CKB_ASSERT(a_slot_no_wrap, !(wl_slot_ok && (slot_cnt_q[wl_slot] == '1)))
+  `CKB_ASSERT(a_merge_slots_in_range, merge_q.valid |-> merge_ok)
 
 endmodule

@@ -173,6 +173,7 @@ module ckb_iob_core
   ckb_obs_t obs_wrline;
   ckb_obs_t obs_wack;
   ckb_obs_t obs_b;
+  ckb_merge_obs_t obs_merge;
 
   // ENGINE TRAFFIC
   logic [NumPorts-1:0] fe_wline_valid;
@@ -422,7 +423,8 @@ module ckb_iob_core
       .fault_o        (wr_fault),
       .inj_i          (inj),
       .inj_fire_o     (inj_fire[0]),
-      .obs_b_o        (obs_b)
+      .obs_b_o        (obs_b),
+      .obs_merge_o    (obs_merge)
   );
 
   // READ ENGINE
@@ -576,6 +578,7 @@ module ckb_iob_core
       .obs_wrline_i (obs_wrline),
       .obs_wack_i   (obs_wack),
       .obs_b_i      (obs_b_checked),
+      .obs_merge_i  (obs_merge),
       .glb_cfg_i    (glb_cfg),
       .status_clr_i (fault_clr),
       .promote_i    (fault_promote),

@@ -18,6 +18,7 @@ module tb_safety;
   ckb_obs_t                           obs_wrline;
   ckb_obs_t                           obs_wack;
   ckb_obs_t                           obs_b;
+  ckb_merge_obs_t                     obs_merge;
   ckb_glb_cfg_t                       glb_cfg;
   logic           [NumFaultCodes-1:0] status_clr;
   logic           [NumFaultCodes-1:0] promote;
@@ -48,6 +49,7 @@ module tb_safety;
       .obs_wrline_i (obs_wrline),
       .obs_wack_i   (obs_wack),
       .obs_b_i      (obs_b),
+      .obs_merge_i  (obs_merge),
       .glb_cfg_i    (glb_cfg),
       .status_clr_i (status_clr),
       .promote_i    (promote),
@@ -155,6 +157,7 @@ module tb_safety;
     obs_wrline = '0;
     obs_wack = '0;
     obs_b = '0;
+    obs_merge = '0;
     status_clr = '0;
     inj_arm = 1'b0;
     inj_point = INJ_AW;
@@ -463,6 +466,84 @@ module tb_safety;
     expect_clean("after injection");
   endtask
 
+  task automatic merge(input int trk, input int old_slot, input int new_slot);
+    obs_merge = '{valid: 1'b1, trk: 6'(trk), old_slot: 7'(old_slot), new_slot: 7'(new_slot)};
+    step();
+    obs_merge = '0;
+  endtask
+
+  // A burst whose line was merged into a newer burst's tracker has no write-line of its own, so its
+  // B must wait for the ack of the newer slot's next write-line.
+  task automatic test_watchdog_merge();
+    int since;
+    // B of the merged slot after the ack, and in the cycle of the ack
+    merge(5, 20, 21);
+    wrline(40, 10, 21);
+    wack(40, 10, 21);
+    bresp(20);
+    bresp(21);
+    merge(5, 22, 23);
+    wrline(40, 11, 23);
+    obs_wack = '{valid: 1'b1, ordered: 1'b0, domain: 6'd40, seq: 8'd11, txn: 8'd23, err: 1'b0};
+    obs_b = '{valid: 1'b1, ordered: 1'b0, domain: '0, seq: '0, txn: 8'd22, err: 1'b0};
+    step();
+    obs_wack = '0;
+    obs_b = '0;
+    bresp(23);
+    expect_clean("merged slot answered after its line's ack");
+    // B of the merged slot while its line's write-line is unacknowledged
+    merge(6, 24, 25);
+    step(3);
+    wrline(40, 12, 25);
+    since = cycle;
+    bresp(24);
+    expect_wdog("merged slot answered before its line's ack", 24, since);
+    wack(40, 12, 25);
+    bresp(25);
+    expect_clean("newer slot after the merged slot's fault");
+    // the newer slot had a write-line of its own outstanding before the merged one
+    wrline(41, 40, 26);
+    merge(7, 27, 26);
+    wrline(41, 41, 26);
+    wack(41, 40, 26);
+    since = cycle;
+    bresp(27);
+    expect_wdog("merged slot answered between the newer slot's acks", 27, since);
+    wack(41, 41, 26);
+    bresp(26);
+    expect_clean("newer slot with two lines");
+    // a third burst merges into the same tracker, so the wait passes on to its slot
+    merge(8, 30, 31);
+    merge(8, 31, 32);
+    wrline(42, 50, 32);
+    since = cycle;
+    bresp(30);
+    expect_wdog("twice merged slot answered before the ack", 30, since);
+    wack(42, 50, 32);
+    bresp(31);
+    bresp(32);
+    expect_clean("twice merged slots after the ack");
+    // a merge into another tracker of the newer slot does not move the wait
+    merge(9, 33, 34);
+    merge(10, 34, 35);
+    wrline(42, 51, 34);
+    wack(42, 51, 34);
+    bresp(33);
+    wrline(42, 52, 35);
+    wack(42, 52, 35);
+    bresp(34);
+    bresp(35);
+    expect_clean("merge into another tracker of the newer slot");
+    // the merged line ends unwritten: the newer slot's B ends the wait, and its reuse is not tied
+    merge(11, 36, 37);
+    bresp(37);
+    wrline(42, 53, 37);
+    bresp(36);
+    wack(42, 53, 37);
+    bresp(37);
+    expect_clean("merged line ended unwritten");
+  endtask
+
   // Random write-lines, write-acks and B responses over eight domains, mostly legal, with
   // planted skips, swapped acks and early B responses. The expected FC_WDOG events come from
   // the watchdog rules kept here, and are compared with the events at the fault pins in order.
@@ -727,6 +808,7 @@ module tb_safety;
     step(2);
     test_watchdog();
     test_watchdog_random(4000);
+    test_watchdog_merge();
     test_watchdog_after_forced_end();
     step(5);
     if (cycle < 3000) fail($sformatf("only %0d cycles ran", cycle));
