@@ -99,7 +99,7 @@ module ckb_fe
     input  logic                      r_upper_i,  // 128-bit port: upper half of the row
 
     // SAFETY
-    output ckb_fault_t [3:0] fault_o,    // AW, W, AR, B and R egress
+    output ckb_fault_t [4:0] fault_o,    // AW, W, AR, B and R egress, WLAST
     input  ckb_inj_t         inj_i,
     output logic             inj_fire_o
 );
@@ -230,6 +230,7 @@ module ckb_fe
       .wline_o       (wline_o),
       .busy_o        (wline_busy),
       .fault_o       (fault_o[1]),
+      .wlast_fault_o (fault_o[4]),
       .inj_i         (inj_i),
       .inj_fire_o    (inj_fire[1])
   );

@@ -38,6 +38,7 @@ module ckb_fe_wline
 
     // SAFETY
     output ckb_fault_t fault_o,
+    output ckb_fault_t wlast_fault_o,
     input  ckb_inj_t   inj_i,
     output logic       inj_fire_o
 );
@@ -64,6 +65,7 @@ module ckb_fe_wline
   // The check result travels beside the beat through the slice
   typedef struct packed {
     logic  bad;
+    logic  last_bad;  // WLAST itself cannot be trusted
     xfer_t xfer;
   } slot_t;
 
@@ -106,6 +108,8 @@ module ckb_fe_wline
   ckb_wline_t entry;
   logic out_ready;
   ckb_fault_t fault_q;
+  logic wlast_off, wlast_fail_q;
+  ckb_fault_t wlast_fault_q;
 
   // PIN REGISTER
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -155,7 +159,11 @@ module ckb_fe_wline
     assign strb_bad[j] = par_bad(checked.strb[8*j+:8], checked.strb_par[j]);
   end
   assign pin_bad = (|data_bad) || (|strb_bad) || par_bad(8'(checked.last), checked.last_par);
-  assign checked_slot = '{bad: pin_bad, xfer: checked};
+  assign checked_slot = '{
+          bad: pin_bad,
+          last_bad: par_bad(8'(checked.last), checked.last_par),
+          xfer: checked
+      };
 
   // SLICE
   ckb_fifo #(
@@ -199,15 +207,32 @@ module ckb_fe_wline
     end
   end
 
+  // WLAST CHECK
+  // WLAST is compared with the place counted from LEN. After the first disagreement the port's
+  // beats can no longer be paired with their bursts, so every later beat counts as bad until reset.
+  assign wlast_off = take && (beat_i.act != ACT_MUTE) && !head_slot.last_bad &&
+      (head.last != beat_i.last);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wlast_fail_q  <= 1'b0;
+      wlast_fault_q <= '0;
+    end else begin
+      wlast_fail_q  <= wlast_fail_q || wlast_off;
+      wlast_fault_q <= '{valid: wlast_off && !wlast_fail_q, code: FC_WLAST, index: 8'(PortIdx)};
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (take) begin
       beat_q <= '{data_par: head.data_par, strb: head.strb, data: head.data};
-      beat_bad_q <= head_slot.bad;
+      beat_bad_q <= head_slot.bad || wlast_off || wlast_fail_q;
       place_q <= beat_i;
     end
   end
 
   assign fault_o = fault_q;
+  assign wlast_fault_o = wlast_fault_q;
 
   // MERGE
   for (genvar i = 0; i < LineBytes; i++) begin : g_lane
@@ -293,5 +318,7 @@ module ckb_fe_wline
   `CKB_ASSERT_HANDSHAKE(a_wline, wline_valid_o, wline_ready_i, wline_o)
   `CKB_ASSERT(a_drop_is_last, wline_valid_o && (wline_o.kind == WL_DROP) |-> wline_o.last)
   `CKB_ASSERT(a_line_lanes_clean, wline_valid_o |-> ((wline_o.lpar | wline_o.mask) == '1))
+  `CKB_ASSERT(a_wlast_fail_sticky, wlast_fail_q |=> wlast_fail_q)
+  `CKB_ASSERT(a_no_write_after_wlast_fail, beat_valid_q && wlast_fail_q |-> (entry.kind != WL_WRITE))
 
 endmodule

@@ -79,7 +79,7 @@ module fe_bench
   logic [31:0] r_par;
   ckb_resp_e r_resp;
   logic r_last, r_upper;
-  ckb_fault_t [3:0] fault;
+  ckb_fault_t [4:0] fault;
   ckb_inj_t inj;
   logic inj_fire;
 
@@ -319,6 +319,8 @@ module fe_bench
   r_t r_drive_q[$], r_exp_q[$];
   int exp_fault[32];
   int seen_fault[32];
+  int wlast_at = -1;  // beat that carries WLAST, or -1 for the last beat
+  bit w_broken = 0;  // a WLAST disagreement was seen since reset
   int inj_fires = 0;
   int wl_seen = 0, rl_seen = 0, b_seen = 0, r_seen = 0;
   int ready_pct = 70;
@@ -377,6 +379,7 @@ module fe_bench
     int emitted;
     bit [39:0] a, na;
     bit close;
+    int off_beat, drop_at;
     addr_bad = (b.flip[4:0] != 0) || b.flip[8] || b.flip[9];
     ctl_bad = b.flip[5] || b.flip[6] || b.flip[7] || (b.pin_len_xor != 0);
     shape_bad = (b.burst == 3) || (b.size > BusLog2) ||
@@ -392,6 +395,13 @@ module fe_bench
       if (bad_beat >= 0) exp_fault[FC_W_PAR]++;
       return;
     end
+    // A WLAST on another beat than the last, or none at all, drops the burst from there on
+    off_beat = (wlast_at < 0 || wlast_at == b.len) ? -1 : (wlast_at < b.len ? wlast_at : b.len);
+    drop_at = bad_beat;
+    if (off_beat >= 0 && (drop_at < 0 || off_beat < drop_at)) drop_at = off_beat;
+    if (w_broken) drop_at = 0;
+    if (off_beat >= 0 && !w_broken) exp_fault[FC_WLAST]++;
+    if (off_beat >= 0) w_broken = 1;
     if (addr_bad) exp_fault[FC_AW_ADDR_PAR]++;
     else if (w < 0) exp_fault[FC_WIN_MISS]++;
     if (addr_bad || w < 0 || shape_bad || safe) begin
@@ -412,8 +422,8 @@ module fe_bench
     lpar = '1;
     for (int n = 0; n <= b.len; n++) begin
       a = beat_addr(b.addr, b.len, b.size, b.burst, n);
-      if (n == bad_beat) begin
-        exp_fault[FC_W_PAR]++;
+      if (n == drop_at) begin
+        if (bad_beat >= 0) exp_fault[FC_W_PAR]++;
         e.kind  = WL_DROP;
         e.first = (emitted == 0);
         e.last  = 1;
@@ -476,7 +486,7 @@ module fe_bench
         default: beat.strb = (n < zero_from) ? '0 : lanes;
       endcase
       beat.inj  = 0;
-      beat.last = (n == b.len);
+      beat.last = (wlast_at >= 0) ? (n == wlast_at) : (n == b.len);
       beat.flip = (n == bad_beat);
       beats.push_back(beat);
     end
@@ -820,7 +830,7 @@ module fe_bench
 
   always @(posedge clk) begin
     if (rst_n) begin
-      for (int k = 0; k < 4; k++) begin
+      for (int k = 0; k < 5; k++) begin
         if (fault[k].valid) begin
           seen_fault[fault[k].code]++;
           if (fault[k].index != 8'(PortIdx)) begin
@@ -911,6 +921,21 @@ module fe_bench
     both(mk(1, 40'h00_000C_0000, 2 * Parts - 1, BusLog2, 1), 0);
     wait_idle();
     check_faults("reset in traffic");
+  endtask
+
+  // Reset with nothing in flight
+  task automatic reset_idle();
+    @(negedge clk);
+    rst_n = 0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    b_in_count = 0;
+    b_out_count = 0;
+    r_in_count = 0;
+    r_out_count = 0;
+    w_broken = 0;
+    rst_n = 1;
+    repeat (3) @(posedge clk);
   endtask
 
   always @(posedge clk) begin
@@ -1360,6 +1385,42 @@ module fe_bench
     full_rate = 0;
     ready_pct = 70;
     check_faults("full rate");
+
+    // WLAST early, then missing: the rest of the burst and every later line of the port are
+    // dropped until reset, and only the first disagreement is reported
+    write_burst(mk(1, 40'h00_0011_0000, 4 * Parts - 1, BusLog2, 1), 0, 0, -1);
+    wlast_at = Parts + 1;
+    write_burst(mk(2, 40'h00_0011_1000, 4 * Parts - 1, BusLog2, 1), 0, 0, -1);
+    wlast_at = 0;
+    write_burst(mk(3, 40'h00_0011_2000, 2 * Parts - 1, BusLog2, 1), 0, 0, -1);
+    wlast_at = -1;
+    both(mk(4, 40'h00_0011_3000, 2 * Parts - 1, BusLog2, 1), 0);
+    b = mk(5, 40'h00_0011_4000, Parts - 1, BusLog2, 1);
+    b.flip[2] = 1;
+    write_burst(b, 0, 0, -1);
+    wait_idle();
+    check_faults("early WLAST");
+    reset_idle();
+    write_burst(mk(6, 40'h00_0011_5000, 2 * Parts - 1, BusLog2, 1), 0, 0, -1);
+    wlast_at = 2 * Parts;
+    write_burst(mk(7, 40'h00_0011_6000, 2 * Parts - 1, BusLog2, 1), 0, 0, -1);
+    wlast_at = -1;
+    write_burst(mk(8, 40'h00_0011_7000, Parts - 1, BusLog2, 1), 0, 0, -1);
+    wait_idle();
+    check_faults("missing WLAST");
+    reset_idle();
+    // A burst not performed is checked too, and keeps its response
+    b = mk(9, 40'h00_0011_8000, 2 * Parts - 1, BusLog2, 1);
+    b.flip[1] = 1;
+    wlast_at = 0;
+    write_burst(b, 0, 0, -1);
+    wlast_at = -1;
+    wait_idle();
+    check_faults("WLAST of a burst not performed");
+    reset_idle();
+    both(mk(10, 40'h00_0011_9000, 2 * Parts - 1, BusLog2, 1), 0);
+    wait_idle();
+    check_faults("after WLAST resets");
 
     reset_mid_traffic();
 
