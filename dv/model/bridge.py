@@ -31,7 +31,8 @@ FC_DATI_PAR = 8
 FC_WIN_MISS = 25
 FC_GRANT_ERR = 26
 FC_WACK_ERR = 27
-FATAL_DEFAULT = {2, 4, 9, 10, 11, 12, 13, 15, 16, 17, 19, 20, 21, 22, 23, 24}
+FC_WLAST = 28
+FATAL_DEFAULT = {2, 4, 9, 10, 11, 12, 13, 15, 16, 17, 19, 20, 21, 22, 23, 24, 28}
 
 # REGISTER MAP
 REG_ID = 0x000
@@ -320,6 +321,7 @@ class BridgeModel:
         self.failed = set()
         self.state = STATE_RUN
         self.forced_end = False
+        self.wlast_broken = set()  # ports whose WLAST disagreed with LEN since reset
 
     # Configuration
     def set_dmode(self, port, dmode):
@@ -365,11 +367,12 @@ class BridgeModel:
 
     # Writes
     def write(self, port, awid, addr, length, size, burst, wdata, addr_par_bytes=(),
-              ctl_par_bytes=(), w_par_beat=None):
+              ctl_par_bytes=(), w_par_beat=None, wlast_beat=None):
         """Expected outcome of one write burst, presented in AW order of its port.
 
         addr_par_bytes and ctl_par_bytes name the AW parity bytes that are wrong,
-        and w_par_beat the first beat whose W parity is wrong.
+        w_par_beat the first beat whose W parity is wrong, and wlast_beat the only beat
+        that carries WLAST (None for the last beat, length or more for none).
         """
         if len(wdata) != length:
             raise ValueError("one (data, strobe) pair per beat")
@@ -391,6 +394,15 @@ class BridgeModel:
             self.enter_flush()
             return expect
 
+        # WLAST against LEN; after the first disagreement every later line of the port is dropped
+        off_beat = None
+        if wlast_beat is not None and wlast_beat != length - 1:
+            off_beat = min(wlast_beat, length - 1)
+        broken = port in self.wlast_broken
+        if off_beat is not None and not broken:
+            expect.faults.append(FC_WLAST)
+            self.wlast_broken.add(port)
+
         # Not performed
         translated = config.translate(addr)
         if self.state != STATE_RUN:
@@ -398,6 +410,7 @@ class BridgeModel:
             expect.resp = {SLVERR}
             expect.note = "safe state" if self.state == STATE_SAFE else "flush"
             self._drop(expect)
+            self._wlast_flush(expect)
             return expect
         attr_error = bool(addr_par_bytes) or bool(set(ctl_par_bytes) - FATAL_CTL_BYTES)
         if translated is None or attr_error:
@@ -409,19 +422,33 @@ class BridgeModel:
                 expect.faults.append(FC_WIN_MISS)
             expect.note = "window miss" if translated is None else "AW parity"
             self._drop(expect)
+            self._wlast_flush(expect)
+            return expect
+
+        if broken:
+            expect.performed = False
+            expect.resp = {SLVERR}
+            expect.note = "port dropped after a WLAST fault"
+            self._drop(expect)
             return expect
 
         if expect.domain is not None and expect.domain in self.failed:
             expect.performed = False
             expect.resp = {SLVERR}
             expect.note = f"domain {expect.domain} failed"
+            self._wlast_flush(expect)
             return expect
 
-        # Performed, up to a W parity error
+        # Performed, up to a W parity error or a WLAST disagreement
         bad_piece = None
+        bad_beat = None
         if w_par_beat is not None:
             expect.faults.append(FC_W_PAR)
-            bad_piece = next(i for i, p in enumerate(expect.pieces) if w_par_beat in p.beats)
+            bad_beat = w_par_beat
+        if off_beat is not None and (bad_beat is None or off_beat < bad_beat):
+            bad_beat = off_beat
+        if bad_beat is not None:
+            bad_piece = next(i for i, p in enumerate(expect.pieces) if bad_beat in p.beats)
         for number, piece in enumerate(expect.pieces):
             if bad_piece is not None and number >= bad_piece:
                 break
@@ -430,11 +457,19 @@ class BridgeModel:
                 expect.lines.append(LineWrite(line, piece.mask, bytes(piece.data), piece.beats))
         if bad_piece is not None:
             expect.resp = {SLVERR}
-            expect.note = f"W parity on beat {w_par_beat}"
+            if bad_beat == w_par_beat:
+                expect.note = f"W parity on beat {w_par_beat}"
+            else:
+                expect.note = f"WLAST disagrees on beat {off_beat}"
             self._drop(expect)
         else:
             expect.resp = {OKAY}
+        self._wlast_flush(expect)
         return expect
+
+    def _wlast_flush(self, expect):
+        if FC_WLAST in expect.faults:
+            self.enter_flush()
 
     def _drop(self, expect):
         if expect.domain is not None:

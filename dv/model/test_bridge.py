@@ -74,3 +74,32 @@ def test_read_pieces():
     model.apply()
     miss = model.read(0, 1, 0x8000, 100, 5, bm.INCR)
     assert miss.resp == {bm.DECERR} and miss.piece_ends == [63, 99]
+
+
+def test_wlast_disagreement_drops_the_rest_of_the_port():
+    model = bm.BridgeModel()
+    wdata = [(i, 0xFFFFFFFF) for i in range(8)]
+    early = model.write(0, 3, 0x4000, 8, 5, bm.INCR, wdata, wlast_beat=5)
+    assert early.resp == {bm.SLVERR} and early.faults == [bm.FC_WLAST]
+    assert [line.line for line in early.lines] == [0x4000, 0x4040]
+    assert model.state == bm.STATE_FLUSH and 3 in model.failed
+    model.enter_safe()
+    model.resume()
+    model.clear_failed([3])
+    later = model.write(0, 4, 0x5000, 2, 5, bm.INCR, wdata[:2], wlast_beat=0)
+    assert later.resp == {bm.SLVERR} and not later.lines and not later.faults
+    assert 4 in model.failed and model.state == bm.STATE_RUN
+    model.reset()
+    missing = model.write(0, 5, 0x6000, 4, 5, bm.INCR, wdata[:4], wlast_beat=4)
+    assert missing.resp == {bm.SLVERR} and missing.faults == [bm.FC_WLAST]
+    assert [line.line for line in missing.lines] == [0x6000]
+
+
+def test_wlast_checked_on_a_burst_not_performed():
+    model = bm.BridgeModel(ports=4, data_bytes=16, id_bits=4)
+    model.set_window(2, 0, bm.Window())
+    model.apply()
+    miss = model.write(2, 1, 0x7000, 4, 4, bm.INCR, [(0, 0xFFFF)] * 4, wlast_beat=1)
+    assert miss.resp == {bm.DECERR} and miss.faults == [bm.FC_WLAST, bm.FC_WIN_MISS]
+    other = model.write(1, 1, 0x7000, 1, 4, bm.INCR, [(0, 0xFFFF)])
+    assert other.resp == {bm.SLVERR} and other.note == "flush"
