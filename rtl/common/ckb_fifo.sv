@@ -78,5 +78,6 @@ module ckb_fifo #(
   `CKB_ASSERT(a_no_overflow, push_valid_i && !push_ready_o |-> !push || flush_i)
   `CKB_ASSERT(a_count_range, count_q <= CntW'(Depth))
   `CKB_ASSERT(a_empty_no_pop, (count_q == '0) |-> !pop)
+  `CKB_ASSERT(a_pointers_in_range, (32'(rd_ptr_q) < Depth) && (32'(wr_ptr_q) < Depth))
 
 endmodule

@@ -539,6 +539,7 @@ module ckb_rd
   `CKB_ASSERT(a_acq_stable, (acq_valid_o && !acq_ready_i) |=> $stable(acq_flit_o) || force_q)
   `CKB_ASSERT(a_slot_first, piece_take && piece.first |-> !slot_busy_q[slot_free_idx])
   `CKB_ASSERT(a_slot_open, piece_take && !piece.first |-> slot_busy_q[piece_slot])
+  `CKB_ASSERT(a_read_port_in_range, read_any |-> (32'(read_port) < NumPorts))
   `CKB_ASSERT_KNOWN(a_out_known, {r_valid_o, acq_valid_o, fault_o[0].valid, fault_o[1].valid})
   `CKB_COVER(c_row_reuse, beat_issue[0] && !beat_read[0] && !beat_info[0].zero)
   `CKB_COVER(c_read_contention, $countones(read_req) > 1)

@@ -166,6 +166,7 @@ module ckb_rd_gen
 
   `include "ckb_assert.svh"
   `CKB_ASSERT(a_issue_valid, beat_issue_i |-> cur_valid_q)
+  `CKB_ASSERT(a_stage_in_range, stage_valid |-> (stage_trk < TrkW'(NumTrk)))
   `CKB_ASSERT(a_left_nonzero, cur_valid_q |-> (left_q != '0))
   `CKB_ASSERT(a_load_nbeats, load |-> (stage_piece.nbeats != '0) && (stage_piece.nbeats <= 7'd64))
   `CKB_ASSERT_KNOWN(a_beat_known, {beat_valid_o, done_o})

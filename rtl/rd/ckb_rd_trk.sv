@@ -358,6 +358,7 @@ module ckb_rd_trk
   for (genvar t = 0; t < NumTrk; t++) begin : g_list_check
     `CKB_ASSERT(a_prev_busy, has_prev_q[t] |-> busy_q[t] && busy_q[prev_q[t]] && !head_q[t])
     `CKB_ASSERT(a_one_successor, alloc_i && alloc_link && has_prev_q[t] |-> prev_q[t] != alloc_tail)
+    `CKB_ASSERT(a_prev_in_range, has_prev_q[t] |-> (prev_q[t] < TrkW'(NumTrk)))
   end
   for (genvar p = 0; p < NumPorts; p++) begin : g_check
     `CKB_ASSERT(a_sel_cand, (sel_i[p] & ~cand_o[p]) == '0)
