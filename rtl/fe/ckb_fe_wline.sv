@@ -319,6 +319,7 @@ module ckb_fe_wline
   `CKB_ASSERT(a_drop_is_last, wline_valid_o && (wline_o.kind == WL_DROP) |-> wline_o.last)
   `CKB_ASSERT(a_line_lanes_clean, wline_valid_o |-> ((wline_o.lpar | wline_o.mask) == '1))
   `CKB_ASSERT(a_wlast_fail_sticky, wlast_fail_q |=> wlast_fail_q)
-  `CKB_ASSERT(a_no_write_after_wlast_fail, beat_valid_q && wlast_fail_q |-> (entry.kind != WL_WRITE))
+  `CKB_ASSERT(a_no_write_after_wlast_fail,
+              beat_valid_q && wlast_fail_q |-> (entry.kind != WL_WRITE))
 
 endmodule

@@ -8,11 +8,11 @@ module ckb_safety
     input logic clk_i,
     input logic rst_ni,
 
-    input ckb_fault_t [NumSrc-1:0] fault_i,
-    input ckb_obs_t                obs_wrline_i,
-    input ckb_obs_t                obs_wack_i,
-    input ckb_obs_t                obs_b_i,
-    input ckb_merge_obs_t          obs_merge_i,
+    input ckb_fault_t     [NumSrc-1:0] fault_i,
+    input ckb_obs_t                    obs_wrline_i,
+    input ckb_obs_t                    obs_wack_i,
+    input ckb_obs_t                    obs_b_i,
+    input ckb_merge_obs_t              obs_merge_i,
 
     // REGISTERS
     input  ckb_glb_cfg_t                       glb_cfg_i,

@@ -36,7 +36,7 @@ module ckb_safety_wdog
   logic [NumWrSlot-1:0][SlotCntW-1:0] link_cnt_q, link_cnt_d;  // acks of the newer slot still due
   logic [SlotCntW-1:0] wl_cnt_next;
   logic [SlotCntW-1:0] b_link_cnt;
-  logic merge_ok;
+  logic                merge_ok;
 
   logic [    DomW-1:0] wl_dom;
   logic [    DomW-1:0] wa_dom;
