@@ -4,7 +4,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiBus
 from cocotbext.axi.axi_channels import AxiARSource, AxiAWSource, AxiBSink, AxiRSink, AxiWSource
@@ -152,13 +152,7 @@ class X4Env(x1.X1Env):
     # BRING-UP
     async def start(self, reset_cycles=8, link=True):
         dut = self.dut
-        # Reset falls before the first rising edge. The synchronizer output is set high first,
-        # because a random start at low gives its flops no falling edge and they would keep their
-        # random state until that edge, where the reset checks already sample them.
-        self.clock_task = Clock(dut.clk, x1.CLK_NS, unit="ns").start(start_high=False)
-        dut.rst_n.value = 1
-        dut.u_dut.u_core.u_rst_sync.sync_q.value = 3
-        await Timer(x1.CLK_NS / 10, unit="ns")
+        self.clock_task = Clock(dut.clk, x1.CLK_NS, unit="ns").start()
         dut.rst_n.value = 0
         dut.clear_flags.value = 1
         self._drive_injection_idle()

@@ -123,6 +123,38 @@ module ckb_iob_core
       .rst_no(rst_n)
   );
 
+  // HANDSHAKE OUTPUTS
+  // Gated by the internal reset itself. A flop that saw no falling reset edge, as after a power-up
+  // with the reset already low, keeps its value until the first clock edge, so the flops alone
+  // cannot hold these low.
+  logic [NumPorts-1:0] fe_awready;
+  logic [NumPorts-1:0] fe_wready;
+  logic [NumPorts-1:0] fe_bvalid;
+  logic [NumPorts-1:0] fe_arready;
+  logic [NumPorts-1:0] fe_rvalid;
+  logic fab_req_valid;
+  logic fab_dato_valid;
+  logic fab_srsp_valid;
+  logic fab_snp_crd;
+  logic fab_rsp_crd;
+  logic fab_dati_crd;
+  logic fab_link_req;
+  logic apb_ready;
+
+  assign s_awready_o = fe_awready & {NumPorts{rst_n}};
+  assign s_wready_o = fe_wready & {NumPorts{rst_n}};
+  assign s_bvalid_o = fe_bvalid & {NumPorts{rst_n}};
+  assign s_arready_o = fe_arready & {NumPorts{rst_n}};
+  assign s_rvalid_o = fe_rvalid & {NumPorts{rst_n}};
+  assign fab_req_valid_o = fab_req_valid && rst_n;
+  assign fab_dato_valid_o = fab_dato_valid && rst_n;
+  assign fab_srsp_valid_o = fab_srsp_valid && rst_n;
+  assign fab_snp_crd_o = fab_snp_crd && rst_n;
+  assign fab_rsp_crd_o = fab_rsp_crd && rst_n;
+  assign fab_dati_crd_o = fab_dati_crd && rst_n;
+  assign fab_link_req_o = fab_link_req && rst_n;
+  assign pready_o = apb_ready && rst_n;
+
   // CONFIGURATION AND CONTROL
   ckb_port_cfg_t [NumPorts-1:0] shadow_cfg;
   ckb_port_cfg_t [NumPorts-1:0] active_cfg;
@@ -248,7 +280,7 @@ module ckb_iob_core
         .clk_i        (clk_i),
         .rst_ni       (rst_n),
         .awvalid_i    (s_awvalid_i[p]),
-        .awready_o    (s_awready_o[p]),
+        .awready_o    (fe_awready[p]),
         .awid_i       (s_awid_i[p]),
         .awaddr_i     (s_awaddr_i[p]),
         .awlen_i      (s_awlen_i[p]),
@@ -261,20 +293,20 @@ module ckb_iob_core
         .awaddr_par_i (s_awaddr_par_i[p]),
         .awctl_par_i  (s_awctl_par_i[p]),
         .wvalid_i     (s_wvalid_i[p]),
-        .wready_o     (s_wready_o[p]),
+        .wready_o     (fe_wready[p]),
         .wdata_i      (s_wdata_i[p]),
         .wstrb_i      (s_wstrb_i[p]),
         .wlast_i      (s_wlast_i[p]),
         .wdata_par_i  (s_wdata_par_i[p]),
         .wstrb_par_i  (s_wstrb_par_i[p]),
         .wlast_par_i  (s_wlast_par_i[p]),
-        .bvalid_o     (s_bvalid_o[p]),
+        .bvalid_o     (fe_bvalid[p]),
         .bready_i     (s_bready_i[p]),
         .bid_o        (s_bid_o[p]),
         .bresp_o      (s_bresp_o[p]),
         .bpar_o       (s_bpar_o[p]),
         .arvalid_i    (s_arvalid_i[p]),
-        .arready_o    (s_arready_o[p]),
+        .arready_o    (fe_arready[p]),
         .arid_i       (s_arid_i[p]),
         .araddr_i     (s_araddr_i[p]),
         .arlen_i      (s_arlen_i[p]),
@@ -286,7 +318,7 @@ module ckb_iob_core
         .arqos_i      (s_arqos_i[p]),
         .araddr_par_i (s_araddr_par_i[p]),
         .arctl_par_i  (s_arctl_par_i[p]),
-        .rvalid_o     (s_rvalid_o[p]),
+        .rvalid_o     (fe_rvalid[p]),
         .rready_i     (s_rready_i[p]),
         .rid_o        (s_rid_o[p]),
         .rdata_o      (s_rdata_o[p]),
@@ -469,35 +501,35 @@ module ckb_iob_core
   ckb_fab u_fab (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
-      .fab_req_valid_o (fab_req_valid_o),
+      .fab_req_valid_o (fab_req_valid),
       .fab_req_flit_o  (fab_req_flit_o),
       .fab_req_par_o   (fab_req_par_o),
       .fab_req_crd_i   (fab_req_crd_i),
-      .fab_dato_valid_o(fab_dato_valid_o),
+      .fab_dato_valid_o(fab_dato_valid),
       .fab_dato_hdr_o  (fab_dato_hdr_o),
       .fab_dato_hpar_o (fab_dato_hpar_o),
       .fab_dato_data_o (fab_dato_data_o),
       .fab_dato_dpar_o (fab_dato_dpar_o),
       .fab_dato_crd_i  (fab_dato_crd_i),
-      .fab_srsp_valid_o(fab_srsp_valid_o),
+      .fab_srsp_valid_o(fab_srsp_valid),
       .fab_srsp_flit_o (fab_srsp_flit_o),
       .fab_srsp_par_o  (fab_srsp_par_o),
       .fab_srsp_crd_i  (fab_srsp_crd_i),
       .fab_snp_valid_i (fab_snp_valid_i),
       .fab_snp_flit_i  (fab_snp_flit_i),
       .fab_snp_par_i   (fab_snp_par_i),
-      .fab_snp_crd_o   (fab_snp_crd_o),
+      .fab_snp_crd_o   (fab_snp_crd),
       .fab_rsp_valid_i (fab_rsp_valid_i),
       .fab_rsp_flit_i  (fab_rsp_flit_i),
       .fab_rsp_par_i   (fab_rsp_par_i),
-      .fab_rsp_crd_o   (fab_rsp_crd_o),
+      .fab_rsp_crd_o   (fab_rsp_crd),
       .fab_dati_valid_i(fab_dati_valid_i),
       .fab_dati_hdr_i  (fab_dati_hdr_i),
       .fab_dati_hpar_i (fab_dati_hpar_i),
       .fab_dati_data_i (fab_dati_data_i),
       .fab_dati_dpar_i (fab_dati_dpar_i),
-      .fab_dati_crd_o  (fab_dati_crd_o),
-      .fab_link_req_o  (fab_link_req_o),
+      .fab_dati_crd_o  (fab_dati_crd),
+      .fab_link_req_o  (fab_link_req),
       .fab_link_ack_i  (fab_link_ack_i),
       .link_en_i       (link_en),
       .link_up_o       (link_up),
@@ -618,7 +650,7 @@ module ckb_iob_core
       .pwdata_i        (pwdata_i),
       .pstrb_i         (pstrb_i),
       .pprot_i         (pprot_i),
-      .pready_o        (pready_o),
+      .pready_o        (apb_ready),
       .prdata_o        (prdata_o),
       .pslverr_o       (pslverr_o),
       .shadow_cfg_o    (shadow_cfg),
