@@ -292,13 +292,15 @@ class X4Env(x1.X1Env):
 
     # STIMULUS
     def write(self, awid, addr, length=1, size=4, burst=bm.INCR, data=None, strobes=None,
-              wdata=None, aw_addr_par=(), aw_ctl_par=(), w_par_beat=None, port=0):
+              wdata=None, aw_addr_par=(), aw_ctl_par=(), w_par_beat=None, port=0,
+              wlast_beat=None):
         side = self.ports[port]
         if wdata is None:
             wdata = self.make_wdata(addr, length, size, burst, data, strobes)
         expect = self.model.write(port, awid, addr, length, size, burst, wdata,
                                   addr_par_bytes=aw_addr_par, ctl_par_bytes=aw_ctl_par,
-                                  w_par_beat=w_par_beat)
+                                  w_par_beat=w_par_beat, wlast_beat=wlast_beat)
+        last_beat = length - 1 if wlast_beat is None else wlast_beat
         first_w = side.w_queued
         handle = x1.WriteHandle(expect, first_w, first_w + length - 1)
         handle.port = port
@@ -324,7 +326,7 @@ class X4Env(x1.X1Env):
             w = side.w_source._transaction_obj()
             w.wdata = value
             w.wstrb = strobe
-            w.wlast = int(index == length - 1)
+            w.wlast = int(index == last_beat)
             side.w_source.send_nowait(w)
 
         side.aw_queued += 1
