@@ -177,6 +177,47 @@ Second review
      - ``test_x1_fabric`` fabric_link_drop, ``test_x1_fabric_faults`` link_down_long_flush,
        message model run
 
+Checks added after the first top-level runs
+-------------------------------------------
+
+These cases were found after the RTL ran at the top level. Each row's test failed, or could not
+detect the case, before the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - C1. A master drives WLAST on beat 3 of an 8-beat burst, or on no beat at all. The front end
+       counts beats by LEN alone, so the burst is answered OKAY, no fault is reported, and after a
+       master that really ends its bursts early the W beats of later bursts are written under the
+       wrong AW.
+     - high
+     - WLAST is compared with the place counted from LEN. A disagreement is the fatal fault
+       ``FC_WLAST``, the burst is dropped from that line on, and every later line of the port is
+       dropped until reset.
+     - ``test_x1_checks`` and ``test_x4_checks`` early_wlast_in_traffic, missing_wlast_in_traffic,
+       ``unit_fe``
+   * - C2. A newer burst's line merges into the tracker of an older burst's line, and the older
+       burst's B leaves before that line's write-ack. The write-line carries only the newer slot, so
+       the watchdog saw no write-line of the older slot and stayed silent.
+     - medium
+     - The write engine reports each merge with both slots and the tracker. The watchdog checks the
+       older B against the acks of the newer slot up to the next write-line sent for it.
+     - ``unit_safety`` (merged slots), ``test_x1_checks`` and ``test_x4_checks``
+       heavy_same_line_merging
+   * - C3. On Verilator from a random start, the reset synchronizer can start low while ``rst_ni``
+       is already low. No flop sees a falling reset edge before the first clock edge, so a port's
+       ready keeps its random value there, and the check that no port accepts in reset fails.
+     - low
+     - Every ready, valid and credit output is gated by the internal reset, so it is low while the
+       reset is asserted whatever the flops hold. The four-port environment no longer presets the
+       synchronizer.
+     - ``test_x4_*`` on Verilator from a random start
+
 Protocol models
 ---------------
 

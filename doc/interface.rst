@@ -777,7 +777,8 @@ read.
 
 W parity errors on the beats of a burst that is not performed are still reported (``FC_W_PAR``), and
 the burst keeps its DECERR or SLVERR. The 16-cycle bound holds for every fault code, window misses
-included.
+included. For ``FC_WLAST`` it counts from the cycle in which the beat is paired with its place in the
+burst, because that pairing waits for the burst's AW and for room in the line assembly.
 
 ``FAULT_PROMOTE`` makes any logged class fatal. Each fault sets its sticky status bit. The first fault
 after the status was last all clear is recorded with its code and index (tracker, slot or port). In a
