@@ -209,14 +209,15 @@ detect the case, before the fix.
        older B against the acks of the newer slot up to the next write-line sent for it.
      - ``unit_safety`` (merged slots), ``test_x1_checks`` and ``test_x4_checks``
        heavy_same_line_merging
-   * - C3. On Verilator from a random start, the reset synchronizer can start low while ``rst_ni``
-       is already low. No flop sees a falling reset edge before the first clock edge, so a port's
-       ready keeps its random value there, and the check that no port accepts in reset fails.
+   * - C3. On Verilator from a random start, ``rst_ni`` can be low from time 0, so no flop sees a
+       falling reset edge before the first clock edge. If the synchronizer starts low, a port's ready
+       keeps its random value there and the check that no port accepts in reset fails. If it starts
+       high, the internal reset looks released and the assertions of every unit check random state.
      - low
-     - Every ready, valid and credit output is gated by the internal reset, so it is low while the
-       reset is asserted whatever the flops hold. The four-port environment no longer presets the
-       synchronizer.
-     - ``test_x4_*`` on Verilator from a random start
+     - The synchronizer's output and every ready, valid and credit output are also gated by
+       ``rst_ni``, so the internal reset asserts at once and the outputs are low whatever the flops
+       hold. The four-port environment no longer presets the synchronizer.
+     - ``test_x4_*`` on Verilator from a random start, seeds 1 to 4
 
 Protocol models
 ---------------

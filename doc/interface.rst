@@ -47,10 +47,10 @@ beats. Its APB, fabric and fault signals are those of the one-port variant. One 
 at most 16 bytes per cycle, half of the fabric's rate.
 
 While ``rst_ni`` is low, and until the internal reset is released, every ready, valid and credit
-output is low and no port accepts a transfer. These outputs are gated by the internal reset, so
-while it is asserted they do not depend on the state of any other flop. A transfer presented in the
-first cycle after reset is accepted normally once the port raises its ready, and waits for fabric
-credits as usual.
+output is low and no port accepts a transfer. These outputs are gated by ``rst_ni`` itself, so
+while it is low they do not depend on the state of any flop. A transfer presented in the first cycle
+after reset is accepted normally once the port raises its ready, and waits for fabric credits as
+usual.
 
 Ports of the one-port variant
 -----------------------------

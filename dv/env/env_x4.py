@@ -152,7 +152,8 @@ class X4Env(x1.X1Env):
     # BRING-UP
     async def start(self, reset_cycles=8, link=True):
         dut = self.dut
-        self.clock_task = Clock(dut.clk, x1.CLK_NS, unit="ns").start()
+        # The clock starts low, so that no rising edge is sampled before the reset pin is driven
+        self.clock_task = Clock(dut.clk, x1.CLK_NS, unit="ns").start(start_high=False)
         dut.rst_n.value = 0
         dut.clear_flags.value = 1
         self._drive_injection_idle()

@@ -15,6 +15,9 @@ module ckb_rst_sync (
     end
   end
 
-  assign rst_no = sync_q[1];
+  // The input also gates the output directly. A flop powered up with the reset already low sees no
+  // falling edge and would hold its value until the first clock edge, so the flops alone cannot
+  // assert the internal reset at once.
+  assign rst_no = sync_q[1] && rst_ni;
 
 endmodule

@@ -124,9 +124,10 @@ module ckb_iob_core
   );
 
   // HANDSHAKE OUTPUTS
-  // Gated by the internal reset itself. A flop that saw no falling reset edge, as after a power-up
-  // with the reset already low, keeps its value until the first clock edge, so the flops alone
-  // cannot hold these low.
+  // Gated by the reset pin itself. A flop that saw no falling reset edge, as after a power-up with
+  // the reset already low, keeps its value until the first clock edge, so the flops alone cannot
+  // hold these low. Once that edge has passed, the internal reset holds them low until release.
+  // The reset tree is left out of this gate, because before layout it is an unbuffered net.
   logic [NumPorts-1:0] fe_awready;
   logic [NumPorts-1:0] fe_wready;
   logic [NumPorts-1:0] fe_bvalid;
@@ -141,19 +142,19 @@ module ckb_iob_core
   logic fab_link_req;
   logic apb_ready;
 
-  assign s_awready_o = fe_awready & {NumPorts{rst_n}};
-  assign s_wready_o = fe_wready & {NumPorts{rst_n}};
-  assign s_bvalid_o = fe_bvalid & {NumPorts{rst_n}};
-  assign s_arready_o = fe_arready & {NumPorts{rst_n}};
-  assign s_rvalid_o = fe_rvalid & {NumPorts{rst_n}};
-  assign fab_req_valid_o = fab_req_valid && rst_n;
-  assign fab_dato_valid_o = fab_dato_valid && rst_n;
-  assign fab_srsp_valid_o = fab_srsp_valid && rst_n;
-  assign fab_snp_crd_o = fab_snp_crd && rst_n;
-  assign fab_rsp_crd_o = fab_rsp_crd && rst_n;
-  assign fab_dati_crd_o = fab_dati_crd && rst_n;
-  assign fab_link_req_o = fab_link_req && rst_n;
-  assign pready_o = apb_ready && rst_n;
+  assign s_awready_o = fe_awready & {NumPorts{rst_ni}};
+  assign s_wready_o = fe_wready & {NumPorts{rst_ni}};
+  assign s_bvalid_o = fe_bvalid & {NumPorts{rst_ni}};
+  assign s_arready_o = fe_arready & {NumPorts{rst_ni}};
+  assign s_rvalid_o = fe_rvalid & {NumPorts{rst_ni}};
+  assign fab_req_valid_o = fab_req_valid && rst_ni;
+  assign fab_dato_valid_o = fab_dato_valid && rst_ni;
+  assign fab_srsp_valid_o = fab_srsp_valid && rst_ni;
+  assign fab_snp_crd_o = fab_snp_crd && rst_ni;
+  assign fab_rsp_crd_o = fab_rsp_crd && rst_ni;
+  assign fab_dati_crd_o = fab_dati_crd && rst_ni;
+  assign fab_link_req_o = fab_link_req && rst_ni;
+  assign pready_o = apb_ready && rst_ni;
 
   // CONFIGURATION AND CONTROL
   ckb_port_cfg_t [NumPorts-1:0] shadow_cfg;
