@@ -4,7 +4,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiBus
 from cocotbext.axi.axi_channels import AxiARSource, AxiAWSource, AxiBSink, AxiRSink, AxiWSource
@@ -152,13 +152,8 @@ class X4Env(x1.X1Env):
     # BRING-UP
     async def start(self, reset_cycles=8, link=True):
         dut = self.dut
-        # Reset falls before the first rising edge. The synchronizer output is set high first,
-        # because a random start at low gives its flops no falling edge and they would keep their
-        # random state until that edge, where the reset checks already sample them.
+        # The clock starts low, so that no rising edge is sampled before the reset pin is driven
         self.clock_task = Clock(dut.clk, x1.CLK_NS, unit="ns").start(start_high=False)
-        dut.rst_n.value = 1
-        dut.u_dut.u_core.u_rst_sync.sync_q.value = 3
-        await Timer(x1.CLK_NS / 10, unit="ns")
         dut.rst_n.value = 0
         dut.clear_flags.value = 1
         self._drive_injection_idle()
@@ -298,13 +293,15 @@ class X4Env(x1.X1Env):
 
     # STIMULUS
     def write(self, awid, addr, length=1, size=4, burst=bm.INCR, data=None, strobes=None,
-              wdata=None, aw_addr_par=(), aw_ctl_par=(), w_par_beat=None, port=0):
+              wdata=None, aw_addr_par=(), aw_ctl_par=(), w_par_beat=None, port=0,
+              wlast_beat=None):
         side = self.ports[port]
         if wdata is None:
             wdata = self.make_wdata(addr, length, size, burst, data, strobes)
         expect = self.model.write(port, awid, addr, length, size, burst, wdata,
                                   addr_par_bytes=aw_addr_par, ctl_par_bytes=aw_ctl_par,
-                                  w_par_beat=w_par_beat)
+                                  w_par_beat=w_par_beat, wlast_beat=wlast_beat)
+        last_beat = length - 1 if wlast_beat is None else wlast_beat
         first_w = side.w_queued
         handle = x1.WriteHandle(expect, first_w, first_w + length - 1)
         handle.port = port
@@ -330,7 +327,7 @@ class X4Env(x1.X1Env):
             w = side.w_source._transaction_obj()
             w.wdata = value
             w.wstrb = strobe
-            w.wlast = int(index == length - 1)
+            w.wlast = int(index == last_beat)
             side.w_source.send_nowait(w)
 
         side.aw_queued += 1
