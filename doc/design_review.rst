@@ -497,3 +497,24 @@ Throughput review
      - low
      - The three comparisons run side by side and the result selects the new tag.
      - ``make synth``, ``test_x1_review``, ``test_x1_errors``
+
+Formal proofs
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - P-C1. An owned head is also its domain's tail. One-line entries to its line arrive one per
+       cycle and are dropped because the domain failed after the head, or one waits for a free
+       tracker while the head has answered a snoop PENDING. The intake held the tail out of commit
+       selection in every such cycle, so the head never committed while the stream lasted, and
+       with every tracker busy behind it nothing could commit.
+     - high
+     - An entry that will be dropped takes no merge candidate, and the intake holds the tail only
+       while the tail can still take the merge.
+     - ``make formal`` (``p_commit_bound``, 30 cycles), ``make unit-wr``

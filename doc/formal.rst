@@ -144,8 +144,8 @@ is 540 seconds.
      - An owned head whose fabric accepts and has credits is committed within 16 cycles.
      - ``commit``
      - bounded, 30 cycles
-     - fails at cycle 24
-     - 215 s
+     - pass
+     - 292 s
    * - ``p_retry_bound``
      - A line issues at most ``RETRY_MAX + 1`` get-ownerships.
      - ``retry``
@@ -162,17 +162,17 @@ proofs leave the burst table free, so B traffic is covered only by the ``burst``
 The simulator checks a looser commit bound, ``2 * NumTrk + 12`` cycles, because at 48 trackers a
 head can wait behind every other tracker.
 
-The failing commit bound
-------------------------
+The commit bound and the intake hold
+------------------------------------
 
-The counterexample has an owned head whose domain failed after it, so it is still written, and a
-stream of one-line entries of the same ID and line, one per cycle, each dropped because the domain
-failed. While such an entry waits in the intake's act stage the intake holds the domain's tail
-tracker out of commit selection, whether or not the entry merges. The head is the tail here, so it
-is never selected while the stream lasts. The same happens to a head that answered a snoop PENDING
-and so can no longer be merged into. The specification holds a tracker out of selection only in a
-cycle where a line is merged into it, and has a head that answered PENDING commit with top
-priority as soon as credits allow. The proof stays in and is listed in ``dv/known_failures.txt``.
+The first run of ``p_commit_bound`` failed at cycle 24. Its trace had an owned head, which was
+also its domain's tail, held out of commit selection by the intake for as long as one-line entries
+to its line kept arriving. The intake held the tail whenever a same-line entry was in its act
+stage, whether or not the entry could merge. Entries dropped because their domain had failed held
+it too, and so did an entry stalled for a free tracker while the tail had answered a snoop PENDING,
+although only that tail's commit could free one. The intake now gives no merge candidate to an
+entry that will be dropped, and holds the tail only while it can still take the merge. The proof
+passes at 30 cycles.
 
 Limits of the proofs
 --------------------

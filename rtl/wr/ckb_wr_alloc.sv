@@ -131,8 +131,11 @@ module ckb_wr_alloc
       // recomputed every cycle, so the value used by E2 is from the cycle it moved
       if (!e2_valid_q || e2_done) begin
         match_q <= compare;
-        cand_q <= (e1_valid_q && entry_ordered_i && look_tail_live_i &&
-                   (e1_q.kind == WL_WRITE)) ? (compare & tail_onehot) : '0;
+        // An entry that will be dropped takes no candidate, so that a stream of them to the
+        // tail's line cannot hold the tail out of commit for longer than one cycle.
+        cand_q <= (e1_valid_q && entry_ordered_i && look_tail_live_i && !flush_i &&
+                   !dom_failed_i[entry_dom_i] && (e1_q.kind == WL_WRITE)) ?
+            (compare & tail_onehot) : '0;
         e2_dom_q <= entry_dom_i;
         e2_ordered_q <= entry_ordered_i;
         e2_seq_q <= look_seq_i;
@@ -287,7 +290,9 @@ module ckb_wr_alloc
   assign merge_idx_o = do_merge ? e2_tail_q : e2_trk_q;
   assign merge_slot_o = slot;
   assign merge_done_o = e2_valid_q && (e2_state_q == E2_WR1);
-  assign hold_o = cand_q & {NumTrk{act && slot_ok}};
+  // A tail that cannot take the merge is never held, because an entry stalled for a free
+  // tracker would otherwise keep it from the commit that frees one.
+  assign hold_o = cand_q & mergeable_i & {NumTrk{act && slot_ok}};
 
   assign link_valid_o = do_alloc;
   assign link_trk_o = free_trk_q;
