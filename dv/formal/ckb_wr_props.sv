@@ -232,13 +232,17 @@ module ckb_wr_props
     logic [SeqW-1:0] last_q;
     logic hit;
 
-    assign hit = wr_line_fire && rel_flit_i.ordered && (rel_flit_i.domain == lane_dom[k]);
+    logic relaxed_hit;
 
+    assign hit = wr_line_fire && rel_flit_i.ordered && (rel_flit_i.domain == lane_dom[k]);
+    assign relaxed_hit = wr_line_fire && !rel_flit_i.ordered && (rel_flit_i.domain == lane_dom[k]);
+
+    // A relaxed write-line of the domain, after a mode change, starts the count again.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         seen_q <= 1'b0;
         last_q <= '0;
-      end else if (link_lost_i) begin
+      end else if (link_lost_i || relaxed_hit) begin
         seen_q <= 1'b0;
       end else if (hit) begin
         seen_q <= 1'b1;
