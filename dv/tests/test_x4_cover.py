@@ -48,7 +48,7 @@ async def home_error_status_on_two_ports(dut):
     await handle.wait()
     await env.clear_failed_domains([handle.expect.domain])
 
-    # Write-ack with error: only the burst of that line fails
+    # Write-ack with error: the domain is not failed, but the home refuses its later lines (H11)
     line = 0x44_1000
     env.home.fail_next(OP_WR_ACK, line)
     handle = env.write(awid=12, addr=line, length=4, port=2)
@@ -57,7 +57,12 @@ async def home_error_status_on_two_ports(dut):
     env.expect_fault(bm.FC_WACK_ERR)
     await handle.wait()
     later = env.write(awid=12, addr=line + 0x40, length=4, port=2)
+    later.expect.resp = {bm.SLVERR}
+    later.expect.lines = []
     await later.wait()
+    statuses = [record.status for record in env.home.log if record.line == line + 0x40]
+    if statuses != ["refused"]:
+        env.error(f"the write-line behind the write-ack error was {statuses} at the home, refused expected")
 
     # Read data with error: RRESP SLVERR on that piece
     line = 0x44_2000
