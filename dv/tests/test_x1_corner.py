@@ -155,12 +155,14 @@ async def m2_snoop_on_head_being_merged_into(dut):
     cpu = env.add_cpu(3)
     line = 0x61_0000
 
-    # Spend every DAT out credit, so the head owns its line but cannot commit
+    # Spend every DAT out credit and fill the bridge's DAT out queue behind them, so the head owns
+    # its line but cannot be picked for commit
     await watched(env, lambda: link.held["dato"] == env.home.grants["dato"], 500, "the DAT out credits")
     link.withhold.add("dato")
-    for number in range(env.home.grants["dato"] // 2):
+    for number in range(env.home.grants["dato"] // 2 + 8):
         env.write(awid=9, addr=0x61_8000 + 64 * number, length=2)
     await watched(env, lambda: link.held["dato"] == 0, 3000, "every DAT out credit spent")
+    await ClockCycles(dut.clk, 200)
     head = env.write(awid=4, addr=line, length=2, strobes=[FULL, 0])
     await watched(env, lambda: env.home.owner(line) == 0 and cycles_of(flits, "rsp", OP_GRANT, line), 2000,
                   "the head owning its line")
