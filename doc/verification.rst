@@ -317,8 +317,39 @@ Corner cases of the requirements
      - ``x4_corner`` reset_with_snoops_outstanding (reset as a snoop arrives and after an answer),
        ``x4_safety`` random_resets
 
-The one-port corner modules being added (``test_x1_corner*``, ``test_x1_flush*`` and
-``test_x1_sweep*``) are planned and not yet in the suite.
+The one-port modules below go after the same cases and the targets at their limits. Each checks
+that its collision was reached before it checks the outcome.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Module
+     - Cases
+   * - ``x1_corner``
+     - the model findings M1, M2, P1, P2, P3, P4 and P6 steered at the pins, a snoop just after a
+       write-line left, a CPU polling a flag line until the retry bound, commit stalling at 127
+       write-lines awaiting their write-ack, and a fault in mid-burst followed by a flag on the
+       same ID for every fault class that can hit a burst in flight (W data, strobe and last
+       parity, write buffer parity, grant error, flush, fatal fault, write-ack error and DAT out
+       data parity under rule H11)
+   * - ``x1_flush``
+     - a flush with all 48 write and 48 read trackers busy (grants and data held 300 and 3,000
+       cycles), a window change with 48 writes in flight while three CPUs write the same lines,
+       and a fatal fault in every phase of a write and of a read
+   * - ``x1_sweep``
+     - every parity bit at the AXI pins and every bit of the SNP, RSP and DAT in flits, each
+       reported within 16 cycles, and the rate of 32-byte and unaligned write streams through the
+       merge
+   * - ``x1_points``
+     - every bit of injection points 0 to 12
+   * - ``x1_rdflush``
+     - read bursts taken as a flush starts, behind busy trackers and behind a low RREADY
+   * - ``x1_checks``, ``x4_checks``
+     - WLAST early and missing in traffic, and heavy same-line merging with the watchdog silent
+   * - ``x1_cover``, ``x4_cover``
+     - timeouts, a DAT out header flip, an apply during a flush, reset with a snoop unanswered,
+       home error status on several ports, and a link drop with every port busy
 
 Cover points
 ------------
@@ -392,24 +423,30 @@ the port arbiter bench.
 Line and branch coverage
 ------------------------
 
-``make coverage`` is planned and not yet in the tree. It will run the top-level tests on Verilator
-with line and branch coverage and require at least 90% of each variant's lines and branches, with
-every exclusion and its reason in one file.
+``make coverage`` counts line and branch hits on Verilator. The top-level Verilator runs of ``make
+test`` count as they go, and every unit testbench gets a Verilator run of its own. Each variant is
+measured over the files of its own file list and must reach 90% of its lines and of its branches. A
+branch is an arm of an ``if``, a ``case`` item or an arm of ``?:``. Every exclusion is a line of
+``dv/coverage_waivers.txt`` with its reason. The target also fails on a cover property or a cocotb
+cover bin that no run hit, unless that file lists it. The figures are in the README.
 
 Formal proofs
 -------------
 
-``make formal`` is planned and not yet in the tree. It will run SymbiYosys proofs of ordering,
-exclusive ownership, nothing lost or duplicated and progress at four write trackers, described in
-``doc/formal.rst``, with each property also kept as a concurrent assertion that runs in the
-simulator.
+``make formal`` runs the SymbiYosys proofs of ordering, exclusive ownership, nothing lost or
+duplicated, and progress at four write trackers. ``doc/formal.rst`` lists each property with its
+depth, engine and result. Each property is also a concurrent assertion in
+``dv/formal/ckb_wr_props.sv``, bound into the write engine in every simulation of the unit
+testbench and of both top levels.
 
 WLAST and merged-burst checks
 -----------------------------
 
-A check of WLAST against LEN and a watchdog check of bursts merged into a newer burst's line are
-planned, with their tests in ``test_x1_checks*`` and ``test_x4_checks*``. Neither is in the tree
-yet.
+A WLAST on any beat but the last, or a last beat without WLAST, is reported as ``FC_WLAST``
+(``x1_checks`` and ``x4_checks`` early_wlast_in_traffic and missing_wlast_in_traffic, unit test
+``fe``). The watchdog checks the B of a burst merged into a newer burst's line against that line's
+write-ack. The safety unit testbench makes such a B arrive early and expects the report, and
+heavy_same_line_merging runs over a hundred merges with the watchdog silent.
 
 Not covered
 -----------
@@ -423,11 +460,13 @@ Not covered
   shared lines without a data check.
 - Bursts of an unsupported shape are tested at the top level of the four-port variant only. The
   bridge model predicts OKAY for them, so the test sets their expectation itself.
-- A flipped mask bit inside the write buffer, and the limit of 127 write-lines awaiting their
-  write-ack, are covered by assertions only. No test reaches them.
-- The model findings M1, M2, P1, P2 and P6 of the design review, and a snoop and a commit meeting in
-  one cycle, are covered by the cycle model only, because the testbench cannot place a snoop on a
-  chosen cycle of the write engine.
+- Injection points 11 and 12 (the RAM read ports) have no pin transfer to count the 16 cycles
+  from. Their reports were seen, but the bound was not measured. Points 13 and 14 are covered by
+  ``x1_inject`` only.
+- Every fatal parity flip of the sweeps is followed by a reset, so no flip was made outside the run
+  state.
+- Rule H11 is tested on the one-port variant in per-ID mode only.
 - With several ports presenting an AW, W or AR in the same cycle, the specification does not say
   which transfer an ``INJ_CTRL`` flip acts on. ``test_x4_inject`` uses one busy port at a time.
-- Gate-level simulation, the equivalence check of a netlist and layout have not been run.
+- Layout, the equivalence check and gate-level simulation run outside CI. The README says what was
+  run and on which state of the RTL.
