@@ -13,6 +13,7 @@ module fe_bench
   localparam int StrbW = DataW / 8;
   localparam int BusLog2 = $clog2(StrbW);
   localparam int Parts = 64 / StrbW;
+  localparam int RHdrW = IdW + 5;  // R header bits ahead of the data at the injection point
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -216,6 +217,10 @@ module fe_bench
     return ~(^value);
   endfunction
 
+  function automatic bit [StrbW-1:0] par_lanes(input bit [DataW-1:0] data);
+    for (int i = 0; i < StrbW; i++) par_lanes[i] = par8(data[8*i+:8]);
+  endfunction
+
   function automatic bit [4:0] par_addr(input bit [39:0] addr);
     bit [4:0] parity;
     for (int i = 0; i < 5; i++) parity[i] = par8(addr[8*i+:8]);
@@ -326,6 +331,7 @@ module fe_bench
   int ready_pct = 70;
   int b_in_count = 0, b_out_count = 0, b_flip_at = -1;
   int r_in_count = 0, r_out_count = 0, r_flip_at = -1;
+  int r_flip_bit = 0;  // R injection bit: ID, response, last, header parity, data, data parity
 
   always @(posedge clk) begin
     if (rst_n && b_valid && b_ready) begin
@@ -795,7 +801,11 @@ module fe_bench
         errors++;
       end else begin
         e = r_exp_q.pop_front();
-        if (r_out_count == r_flip_at) begin
+        want_data = (DataW == 256) ? DataW'(e.row) : (e.upper ? e.row[255-:DataW] : DataW'(e.row));
+        want_par = (DataW == 256) ? StrbW'(e.row_par) :
+            (e.upper ? e.row_par[31-:StrbW] : StrbW'(e.row_par));
+        rpar_fix = 0;
+        if (r_out_count == r_flip_at && r_flip_bit < RHdrW) begin
           if (rid !== (e.id ^ 1) || rctl_par !== {par8(
                   {5'd0, e.last, e.resp}
               ), par8(
@@ -807,13 +817,16 @@ module fe_bench
           e.id = rid;
           exp_fault[FC_R_HDR_PAR]++;
           rpar_fix = 1;
-        end else begin
-          rpar_fix = 0;
+        end else if (r_out_count == r_flip_at && r_flip_bit < RHdrW + DataW) begin
+          want_data[r_flip_bit-RHdrW] = !want_data[r_flip_bit-RHdrW];
+        end else if (r_out_count == r_flip_at) begin
+          want_par[r_flip_bit-RHdrW-DataW] = !want_par[r_flip_bit-RHdrW-DataW];
         end
         r_out_count++;
-        want_data = (DataW == 256) ? DataW'(e.row) : (e.upper ? e.row[255-:DataW] : DataW'(e.row));
-        want_par = (DataW == 256) ? StrbW'(e.row_par) :
-            (e.upper ? e.row_par[31-:StrbW] : StrbW'(e.row_par));
+        // An OKAY beat with a wrong lane parity is reported at egress; error beats are not
+        if (!rpar_fix && e.resp == 2'd0 && want_par !== par_lanes(want_data)) begin
+          exp_fault[FC_R_DATA_PAR]++;
+        end
         if (rid !== e.id || rresp !== e.resp || rlast !== e.last || rdata !== want_data ||
             rdata_par !== want_par ||
             (!rpar_fix && rctl_par !== {par8(
@@ -948,6 +961,7 @@ module fe_bench
     inj = '{armed: 1'b1, point: point, bit_idx: 9'(bit_idx)};
     b_inj_pending = (point == INJ_B);
     r_inj_pending = (point == INJ_R);
+    if (point == INJ_R) r_flip_bit = bit_idx;
     fork
       begin
         do @(posedge clk); while (!inj_fire);
@@ -1242,6 +1256,12 @@ module fe_bench
     inject(INJ_R, 0);
     read_burst(mk(5, 40'h00_0008_4000, Parts - 1, BusLog2, 1));
     wait_idle();
+    inject(INJ_R, RHdrW + 9);
+    read_burst(mk(5, 40'h00_0008_4040, Parts - 1, BusLog2, 1));
+    wait_idle();
+    inject(INJ_R, RHdrW + DataW + StrbW - 1);
+    read_burst(mk(5, 40'h00_0008_4080, Parts - 1, BusLog2, 1));
+    wait_idle();
     // Armed in the cycle after the handshake, while the transfer sits in the pin register
     full_rate = 1;
     b = mk(6, 40'h00_0008_5000, Parts - 1, BusLog2, 1);
@@ -1259,8 +1279,8 @@ module fe_bench
     inject(INJ_AR, 9);
     wait_idle();
     full_rate = 0;
-    if (inj_fires != 7) begin
-      $error("injection fired %0d times, want 7", inj_fires);
+    if (inj_fires != 9) begin
+      $error("injection fired %0d times, want 9", inj_fires);
       errors++;
     end
     check_faults("injection");
