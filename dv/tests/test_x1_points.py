@@ -14,6 +14,7 @@ from dv.model import bridge as bm
 LIMIT_US = 2000
 FATAL_CODES = {2, 4, 9, 10, 11, 12, 13, 15, 16, 17}
 REPORT_WAIT = 400  # cycles allowed for the traffic to carry an armed flip
+R_HEADER_BITS = 11  # ID (6), response, last, header parity
 
 
 # INJECTION POINTS
@@ -28,7 +29,7 @@ POINTS = {
     7: ("DAT out", "write", "dato", 306),
     8: ("SRSP", "snoop", "srsp", 288),
     9: ("B", "write", "b", 10),
-    10: ("R", "read", "r", 11),
+    10: ("R", "read", "r", R_HEADER_BITS + 256 + 32),
     11: ("write buffer", "write", None, 320),
     12: ("reorder buffer", "read", None, 288),
 }
@@ -41,7 +42,9 @@ def expected_code(point, bit):
             return addr_code
         byte = (bit - 40) // 8 if bit < 80 else bit - 85
         return ctl_code if byte in bm.FATAL_CTL_BYTES else addr_code
-    fixed = {1: 5, 3: 9, 4: 10, 6: 12, 8: 15, 9: 16, 10: 17, 11: 6, 12: 7}
+    if point == 10:
+        return 17 if bit < R_HEADER_BITS else 18
+    fixed = {1: 5, 3: 9, 4: 10, 6: 12, 8: 15, 9: 16, 11: 6, 12: 7}
     if point in fixed:
         return fixed[point]
     if point == 5:
