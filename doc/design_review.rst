@@ -233,6 +233,15 @@ detect the case, before the fix.
        ``rst_ni``, so the internal reset asserts at once and the outputs are low whatever the flops
        hold. The four-port environment no longer presets the synchronizer.
      - ``test_x4_*`` on Verilator from a random start, seeds 1 to 4
+   * - C4. A data bit or data parity bit of an R beat flips between the reorder buffer and the pins.
+       The beat leaves OKAY with bad parity and no fault is reported, because only the R header was
+       checked at egress. Code 18 was defined but nothing raised it, and injection point 10 reached
+       only the header bits.
+     - medium
+     - The R egress checks the lane parity of every OKAY beat in its first cycle on the pins and
+       logs ``FC_R_DATA_PAR``. SLVERR beats that carry known-bad data are not reported again.
+       Point 10 now also flips the data and data parity bits, numbered after the header parity.
+     - ``test_x1_rpar``, ``test_x1_points`` (point 10, every bit), ``unit_fe``
 
 Protocol models
 ---------------

@@ -964,6 +964,12 @@ the burst keeps its DECERR or SLVERR. The 16-cycle bound holds for every fault c
 included. For ``FC_WLAST`` it counts from the cycle in which the beat is paired with its place in the
 burst, because that pairing waits for the burst's AW and for room in the line assembly.
 
+The R egress checks the data parity of every beat that leaves OKAY and reports a mismatch as
+``FC_R_DATA_PAR``, with the port as index. The beat leaves as it is. A beat answered SLVERR because
+its data was known bad upstream (``FC_DATI_PAR``, ``FC_ROB_PAR``) carries its data as received or
+stored and is not reported again, and no other error beat is checked either. A beat whose header
+parity is wrong reports ``FC_R_HDR_PAR`` alone, because its response cannot be trusted.
+
 ``FAULT_PROMOTE`` makes any logged class fatal. Each fault sets its sticky status bit. The first fault
 after the status was last all clear is recorded with its code and index (tracker, slot or port). In a
 cycle with several faults every status bit is set and the fault of the lowest-numbered source is
@@ -1010,8 +1016,10 @@ transfer at the chosen point and changes the real traffic.
      - the inbound flit or its parity, before the check
    * - 6 to 8 (REQ, DAT out, SRSP)
      - the outbound flit after parity generation, before the egress check
-   * - 9, 10 (B, R)
+   * - 9 (B)
      - the outgoing AXI header after parity generation
+   * - 10 (R)
+     - the outgoing AXI header after parity generation, and the beat's data and data parity
    * - 11, 12 (write buffer, reorder buffer)
      - the next row read from the RAM
    * - 13
@@ -1034,7 +1042,7 @@ A bit number past the end of the transfer flips nothing.
    * - B
      - ID, response (2), header parity (2)
    * - R
-     - ID, response (2), last, header parity (2)
+     - ID, response (2), last, header parity (2), data (port width), data parity (one bit per byte)
    * - SNP, RSP, REQ, SRSP
      - flit (256), flit parity (32)
    * - DAT in, DAT out
