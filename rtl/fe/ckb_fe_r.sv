@@ -78,7 +78,7 @@ module ckb_fe_r
   assign hdr.id = IdW'(r_id_i);
   assign hdr.resp = r_resp_i;
   assign hdr.last = r_last_i;
-  assign hdr.par = {odd_par8({5'b0, r_last_i, r_resp_i}), odd_par8(8'(hdr.id))};
+  assign hdr.par = {odd_par8({5'b0, r_last_i, r_resp_i}), odd_par8(8'(IdW'(r_id_i)))};
 
   assign inj_hit = inj_i.armed && (inj_i.point == INJ_R) && !inj_fired_q;
   assign flip_beat = inj_hit ? (in_beat ^ (BeatW'(1) << inj_i.bit_idx)) : in_beat;
