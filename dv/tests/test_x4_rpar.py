@@ -71,3 +71,40 @@ async def data_flip_on_each_port(dut):
         env.read(arid=3, addr=base_of(port) + 0x30_0000, length=BEATS_PER_LINE, port=port)
     env.check_memory()
     await env.finish()
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def one_flip_with_reads_on_every_port(dut):
+    """One armed flip at point 10 while every port returns read data changes exactly one R beat."""
+    env = X4Env(dut, seed=1812, backpressure=0, gaps=0)
+    env.allowed_faults = {FC_R_DATA_PAR}
+    await env.start()
+    bit = R_HEADER_BITS + 12
+    reads = []
+    for port in range(PORTS):
+        for number in range(4):
+            handle = env.read(arid=number, addr=base_of(port) + 0x32_0000 + 0x40 * number,
+                              length=BEATS_PER_LINE, port=port)
+            handle.check_data = False
+            handle.bad_parity_ok = True
+            reads.append(handle)
+    # Armed once read data flows on the ports
+    await env.fabric.wait_for(lambda: sum(len(side.r_beat_cycles) for side in env.ports) >= 2, 3000,
+                              "read data on the ports")
+    await env.reg_write(bm.REG_INJ_CTRL, (1 << 31) | (bit << 8) | INJ_R)
+    await env.wait_all()
+    await ClockCycles(dut.clk, 20)
+
+    flipped = []
+    for handle in reads:
+        for index, data in enumerate(handle.rdata):
+            lanes = handle.expect.expected_lanes(index, lambda line: handle.snapshot[line])
+            if data != sum(byte << (8 * lane) for lane, byte in lanes.items()):
+                flipped.append((handle.port, handle.expect.arid, index, handle.r_cycles[index]))
+    if len(flipped) != 1:
+        env.error(f"one flip changed {len(flipped)} R beats (port, ID, beat, cycle): {flipped}")
+    events = [cycle for cycle, code in env.fault_events if code == FC_R_DATA_PAR]
+    dut._log.info("flipped beats %s, FC_R_DATA_PAR events at %s", flipped, events)
+    for _ in flipped:
+        env.expect_fault(FC_R_DATA_PAR)
+    await env.finish()
