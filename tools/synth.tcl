@@ -1,4 +1,4 @@
-array set opt {threads 1 dont_use {} lefs {} macro_libs {} reset {} aim 1 effort medium margin 0.1}
+array set opt {threads 1 dont_use {} lefs {} macro_libs {} reset {} aim 1 effort medium margin 0.1 stages {}}
 array set opt $argv
 foreach key {top files sdc out libs} {
   if {![info exists opt($key)]} {
@@ -53,7 +53,11 @@ read_sdc $opt(sdc)
 
 # Synthesis builds for a share of the period and reports against the whole of it
 set_layout_estimate -figures [list aim $opt(aim)]
-synthesize -effort $opt(effort)
+set stage_option {}
+if {$opt(stages) ne ""} {
+  set stage_option [list -stages $opt(stages)]
+}
+synthesize -effort $opt(effort) {*}$stage_option
 
 # REPORTS
 set dir $opt(out)
