@@ -1,0 +1,3 @@
++incdir+rtl/common
+rtl/pkg/ckb_pkg.sv
+-f rtl/macro_models.f

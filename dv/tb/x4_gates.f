@@ -1,0 +1,4 @@
++incdir+rtl/common
+rtl/pkg/ckb_pkg.sv
+-f rtl/macro_models.f
+dv/tb/tb_x4_port.sv
