@@ -1,0 +1,11 @@
+# Equivalence checker settings. A run that reaches the wall-clock budget ends
+# without an answer, which fails.
+EQUIV_WALL_S ?= 3600
+EQUIV_THREADS ?= 3
+EQUIV_RSS_GB ?= 12
+
+# $(call equiv_netlist,WORK,TOP,FILELIST,NETLIST,STAGES,CLOCK,LIBS,IGNORED_CELLS)
+# Reference from the RTL, job file and proof in WORK. STAGES and IGNORED_CELLS may be empty.
+equiv_netlist = tools/equiv.sh --work $(1) --top $(2) --files $(3) --netlist $(4) \
+  $(if $(strip $(5)),--stages $(5)) $(if $(strip $(8)),--ignore "$(strip $(8))") --clock $(6) \
+  --wall $(EQUIV_WALL_S) --threads $(EQUIV_THREADS) --rss $(EQUIV_RSS_GB) $(addprefix --lib ,$(7))

@@ -1,0 +1,151 @@
+#!/bin/bash
+# Usage: equiv.sh --work DIR --top T --files F.f --netlist N [--stages DIR] [--ignore CELLS]
+#   --clock C --wall S --threads N --rss GB --lib L [--lib L..]
+# Exits 0 only on a proof; WORK/verdict.txt holds one PASS or FAIL line.
+set -u
+
+work=""
+top=""
+filelist=""
+netlist=""
+stages=""
+ignored=""
+clock=""
+wall=""
+threads=""
+rss=""
+libs=()
+while [ $# -gt 0 ]; do
+  case $1 in
+    --work) work=$2 ;;
+    --top) top=$2 ;;
+    --files) filelist=$2 ;;
+    --netlist) netlist=$2 ;;
+    --stages) stages=$2 ;;
+    --ignore) ignored=$2 ;;
+    --clock) clock=$2 ;;
+    --wall) wall=$2 ;;
+    --threads) threads=$2 ;;
+    --rss) rss=$2 ;;
+    --lib) libs+=("$2") ;;
+    *)
+      echo "equiv.sh: unknown option $1" >&2
+      exit 1
+      ;;
+  esac
+  shift 2 || { echo "equiv.sh: $1 needs a value" >&2; exit 1; }
+done
+for value in work top filelist netlist clock wall threads rss; do
+  [ -n "${!value}" ] || { echo "equiv.sh: no $value given" >&2; exit 1; }
+done
+[ ${#libs[@]} -gt 0 ] || { echo "equiv.sh: no library given" >&2; exit 1; }
+
+fail() {
+  echo "equiv: $*" >&2
+  mkdir -p "$work"
+  echo "FAIL $top: $*" > "$work/verdict.txt"
+  exit 1
+}
+
+# INPUTS
+for file in "$filelist" "$netlist" "${libs[@]}"; do
+  [ -f "$file" ] || fail "missing $file"
+done
+if [ -n "$stages" ]; then
+  [ -f "$stages/hints.lec" ] || fail "missing $stages/hints.lec"
+fi
+root=$(pwd -P)
+rm -rf "$work"
+mkdir -p "$work/in"
+work=$(cd "$work" && pwd -P)
+
+# The checker refuses paths through symbolic links and inputs in its own folder,
+# so the netlist and the stages are copied one folder below it.
+cp "$(readlink -f "$netlist")" "$work/in/$top.v" || fail "cannot copy $netlist"
+hints=""
+if [ -n "$stages" ]; then
+  cp -r "$(readlink -f "$stages")" "$work/in/stages" || fail "cannot copy $stages"
+  hints="hints: ['in/stages']"
+fi
+ignore_line=""
+if [ -n "$ignored" ]; then
+  ignore_line="ignored_cells: [$(echo "$ignored" | sed "s/[^ ][^ ]*/'&'/g; s/ \+/, /g")]"
+fi
+
+# REFERENCE
+sources=()
+includes=()
+while read -r line; do
+  line=$(echo "${line%%//*}" | xargs)
+  case "$line" in
+    "" | "#"*) ;;
+    +incdir+*) includes+=("-I" "$root/${line#+incdir+}") ;;
+    -f*) fail "nested file lists are not read: $line" ;;
+    *) sources+=("$root/$line") ;;
+  esac
+done < "$filelist"
+lib_args=()
+for lib in "${libs[@]}"; do
+  lib_args+=("--lib" "$(readlink -f "$lib")")
+done
+gatesyn ref --top "$top" "${lib_args[@]}" --ignore-assertions --findings "$work/in/ref.findings" \
+  -o "$work/in/ref.v" "${includes[@]}" "${sources[@]}" > "$work/ref.log" 2>&1 ||
+  fail "reference not written, see $work/ref.log"
+[ -s "$work/in/ref.v" ] && [ -f "$work/in/ref.v.boxes" ] || fail "reference files missing"
+
+# Findings of kind x come from indexes that can pass the end of an array, which the job lets
+# pass. Any other kind that can hide a difference stops the check until it is reviewed.
+review=$(grep -c -E '^(stop|z|undriven|latch|full_case|parallel_case|init|async) ' \
+  "$work/in/ref.findings")
+[ "$review" -eq 0 ] || fail "$review reference findings need a review, see $work/in/ref.findings"
+
+# JOB
+quoted=""
+for lib in "${libs[@]}"; do
+  quoted="$quoted${quoted:+, }'$(readlink -f "$lib")'"
+done
+cat > "$work/job.yaml" << EOF
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/$top.v', 'in/ref.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [$quoted]
+mode: replace
+golden_x: dont_care
+coarse_cells: true
+clock: ['$clock']
+$hints
+$ignore_line
+threads: $threads
+budget_wall_s: $wall
+budget_rss_gb: $rss
+report_json: report.json
+log_file: eqcheck.log
+EOF
+
+# CHECK
+start=$(date +%s)
+(cd "$work" && eqcheck --config job.yaml > eqcheck.out 2>&1)
+status=$?
+seconds=$(($(date +%s) - start))
+verdict=$(python3 -c 'import json,sys; print(json.load(open(sys.argv[1]))["verdict"])' \
+  "$work/report.json" 2> /dev/null) || verdict="unreadable"
+case $status in
+  0) meaning="equivalent" ;;
+  1) meaning="not equivalent" ;;
+  2) meaning="no answer" ;;
+  3) meaning="netlist refused" ;;
+  4) meaning="job, library or reference refused" ;;
+  *) meaning="checker could not run" ;;
+esac
+line="$top: $meaning (exit $status, report verdict $verdict) in $seconds s"
+if [ $status -eq 0 ] && [ "$verdict" = EQUIVALENT ]; then
+  echo "PASS $line" > "$work/verdict.txt"
+  cat "$work/verdict.txt"
+  exit 0
+fi
+echo "FAIL $line" > "$work/verdict.txt"
+cat "$work/verdict.txt"
+tail -20 "$work/eqcheck.out"
+exit 1
