@@ -7,6 +7,8 @@ include dv/tests/x1.mk
 X4_FILES := dv/tb/x4_sim.f
 include dv/tests/x4.mk
 include syn/synth.mk
+include tools/equiv.mk
+include syn/equiv.mk
 include tools/gates.mk
 include dv/gates.mk
 

@@ -1,0 +1,24 @@
+# Equivalence of each variant's netlist with its RTL. Needs syn/synth.mk and tools/equiv.mk.
+# By default the synthesized netlist is checked, with the inner stages of synthesis as hints.
+# A routed netlist is given as EQUIV_NETLIST_x1=PATH EQUIV_KIND=routed; the stages of the
+# synthesis it came from still serve as hints.
+
+EQUIV_VARIANTS ?= x1 x4
+EQUIV_OUT ?= build/equiv
+EQUIV_KIND ?= synth
+EQUIV_NETLIST_x1 ?= $(SYN_OUT)/x1/synth/ckb_iob_x1.v
+EQUIV_NETLIST_x4 ?= $(SYN_OUT)/x4/synth/ckb_iob_x4.v
+EQUIV_STAGES_x1 ?= $(SYN_OUT)/x1/synth/stages
+EQUIV_STAGES_x4 ?= $(SYN_OUT)/x4/synth/stages
+EQUIV_LIBS = $(SYN_SLOW_LIBS) $(SYN_MACRO_LIBS)
+
+# Physical cells of layout, which have no logic
+EQUIV_IGNORED_CELLS ?= $(if $(filter routed,$(EQUIV_KIND)),TAPCELL_* FILLER* DECAP*)
+
+.PHONY: equiv
+
+equiv: $(addprefix equiv-,$(EQUIV_VARIANTS))
+
+equiv-%:
+	@test -n "$(FLOW_HOME)" || { echo "equiv: FLOW_HOME is not set"; exit 1; }
+	$(call equiv_netlist,$(EQUIV_OUT)/$*/$(EQUIV_KIND),ckb_iob_$*,rtl/ckb_iob_$*.f,$(EQUIV_NETLIST_$*),$(EQUIV_STAGES_$*),clk_i,$(EQUIV_LIBS),$(EQUIV_IGNORED_CELLS))
