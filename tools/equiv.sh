@@ -1,6 +1,6 @@
 #!/bin/bash
 # Usage: equiv.sh --work DIR --top T --files F.f --netlist N [--stages DIR] [--ignore CELLS]
-#   --clock C --wall S --threads N --rss GB --lib L [--lib L..]
+#   --clock C --reset NAME=LEVEL --reset-cycles N --wall S --threads N --rss GB --lib L [--lib L..]
 # Exits 0 only on a proof; WORK/verdict.txt holds one PASS or FAIL line.
 set -u
 
@@ -11,6 +11,8 @@ netlist=""
 stages=""
 ignored=""
 clock=""
+reset=""
+reset_cycles=""
 wall=""
 threads=""
 rss=""
@@ -24,6 +26,8 @@ while [ $# -gt 0 ]; do
     --stages) stages=$2 ;;
     --ignore) ignored=$2 ;;
     --clock) clock=$2 ;;
+    --reset) reset=$2 ;;
+    --reset-cycles) reset_cycles=$2 ;;
     --wall) wall=$2 ;;
     --threads) threads=$2 ;;
     --rss) rss=$2 ;;
@@ -35,7 +39,7 @@ while [ $# -gt 0 ]; do
   esac
   shift 2 || { echo "equiv.sh: $1 needs a value" >&2; exit 1; }
 done
-for value in work top filelist netlist clock wall threads rss; do
+for value in work top filelist netlist clock reset reset_cycles wall threads rss; do
   [ -n "${!value}" ] || { echo "equiv.sh: no $value given" >&2; exit 1; }
 done
 [ ${#libs[@]} -gt 0 ] || { echo "equiv.sh: no library given" >&2; exit 1; }
@@ -100,6 +104,8 @@ review=$(grep -c -E '^(stop|z|undriven|latch|full_case|parallel_case|init|async)
 [ "$review" -eq 0 ] || fail "$review reference findings need a review, see $work/in/ref.findings"
 
 # JOB
+# Registers without a reset may power up in any state, so the proof starts after a reset of
+# a few cycles, long enough for the reset synchronizer.
 quoted=""
 for lib in "${libs[@]}"; do
   quoted="$quoted${quoted:+, }'$(readlink -f "$lib")'"
@@ -115,6 +121,8 @@ mode: replace
 golden_x: dont_care
 coarse_cells: true
 clock: ['$clock']
+reset: {${reset%%=*}: ${reset#*=}}
+reset_cycles: $reset_cycles
 $hints
 $ignore_line
 threads: $threads
