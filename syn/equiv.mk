@@ -21,4 +21,4 @@ equiv: $(addprefix equiv-,$(EQUIV_VARIANTS))
 
 equiv-%:
 	@test -n "$(FLOW_HOME)" || { echo "equiv: FLOW_HOME is not set"; exit 1; }
-	$(call equiv_netlist,$(EQUIV_OUT)/$*/$(EQUIV_KIND),ckb_iob_$*,rtl/ckb_iob_$*.f,$(EQUIV_NETLIST_$*),$(EQUIV_STAGES_$*),clk_i,$(EQUIV_LIBS),$(EQUIV_IGNORED_CELLS))
+	$(call equiv_netlist,$(EQUIV_OUT)/$*/$(EQUIV_KIND),ckb_iob_$*,rtl/ckb_iob_$*.f,$(EQUIV_NETLIST_$*),$(EQUIV_STAGES_$*),clk_i,rst_ni=0,$(EQUIV_LIBS),$(EQUIV_IGNORED_CELLS))
