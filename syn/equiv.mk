@@ -22,3 +22,23 @@ equiv: $(addprefix equiv-,$(EQUIV_VARIANTS))
 equiv-%:
 	@test -n "$(FLOW_HOME)" || { echo "equiv: FLOW_HOME is not set"; exit 1; }
 	$(call equiv_netlist,$(EQUIV_OUT)/$*/$(EQUIV_KIND),ckb_iob_$*,rtl/ckb_iob_$*.f,$(EQUIV_NETLIST_$*),$(EQUIV_STAGES_$*),clk_i,rst_ni=0,$(EQUIV_LIBS),$(EQUIV_IGNORED_CELLS))
+
+# UNIT BY UNIT
+# Each unit of the one-port core is synthesized on its own, by the same script and with its
+# default parameters, and proved against its RTL. This covers the synthesis of each unit, not the
+# netlist of the whole variant, and leaves out the logic of the core and the top around the units.
+EQUIV_UNITS ?= fe wr rd fab safety regs ctrl
+EQUIV_UNIT_MACROS ?= wr rd
+
+.PHONY: equiv-units
+
+equiv-units: $(addprefix equiv-unit-,$(EQUIV_UNITS))
+
+equiv-unit-%:
+	@test -n "$(FLOW_HOME)" || { echo "equiv: FLOW_HOME is not set"; exit 1; }
+	@rm -rf $(EQUIV_OUT)/units/$*
+	@mkdir -p $(EQUIV_OUT)/units/$*/synth
+	@grep -v "^rtl/top/" rtl/ckb_iob_x1.f > $(EQUIV_OUT)/units/$*/files.f
+	$(call synth_netlist,$(EQUIV_OUT)/units/$*/files.f,ckb_$*,$(SYN_SDC),$(EQUIV_OUT)/units/$*/synth,$(SYN_SLOW_LIBS),$(if $(filter $*,$(EQUIV_UNIT_MACROS)),$(SYN_MACRO_LIBS)),$(SYN_LEFS),$(SYN_DONT_USE),rst_ni) || \
+	  { tail -20 $(EQUIV_OUT)/units/$*/synth/synth.log; exit 1; }
+	$(call equiv_netlist,$(EQUIV_OUT)/units/$*/equiv,ckb_$*,$(EQUIV_OUT)/units/$*/files.f,$(EQUIV_OUT)/units/$*/synth/ckb_$*.v,$(EQUIV_OUT)/units/$*/synth/stages,clk_i,rst_ni=0,$(EQUIV_LIBS))
