@@ -1,12 +1,14 @@
 #!/bin/bash
 # Usage: equiv.sh --work DIR --top T --files F.f --netlist N [--stages DIR] [--ignore CELLS]
 #   --clock C --reset NAME=LEVEL --reset-cycles N --wall S --threads N --rss GB --lib L [--lib L..]
+#   With --golden NETLIST in place of --files, the two netlists are compared register by register.
 # Exits 0 only on a proof; WORK/verdict.txt holds one PASS or FAIL line.
 set -u
 
 work=""
 top=""
 filelist=""
+golden=""
 netlist=""
 stages=""
 ignored=""
@@ -22,6 +24,7 @@ while [ $# -gt 0 ]; do
     --work) work=$2 ;;
     --top) top=$2 ;;
     --files) filelist=$2 ;;
+    --golden) golden=$2 ;;
     --netlist) netlist=$2 ;;
     --stages) stages=$2 ;;
     --ignore) ignored=$2 ;;
@@ -39,7 +42,7 @@ while [ $# -gt 0 ]; do
   esac
   shift 2 || { echo "equiv.sh: $1 needs a value" >&2; exit 1; }
 done
-for value in work top filelist netlist clock reset reset_cycles wall threads rss; do
+for value in work top netlist clock reset reset_cycles wall threads rss; do
   [ -n "${!value}" ] || { echo "equiv.sh: no $value given" >&2; exit 1; }
 done
 [ ${#libs[@]} -gt 0 ] || { echo "equiv.sh: no library given" >&2; exit 1; }
@@ -51,8 +54,10 @@ fail() {
   exit 1
 }
 
+[ -n "$filelist$golden" ] || { echo "equiv.sh: no file list or golden netlist given" >&2; exit 1; }
+
 # INPUTS
-for file in "$filelist" "$netlist" "${libs[@]}"; do
+for file in ${filelist:+"$filelist"} ${golden:+"$golden"} "$netlist" "${libs[@]}"; do
   [ -f "$file" ] || fail "missing $file"
 done
 if [ -n "$stages" ]; then
@@ -76,7 +81,34 @@ if [ -n "$ignored" ]; then
   ignore_line="ignored_cells: [$(echo "$ignored" | sed "s/[^ ][^ ]*/'&'/g; s/ \+/, /g")]"
 fi
 
+quoted=""
+for lib in "${libs[@]}"; do
+  quoted="$quoted${quoted:+, }'$(readlink -f "$lib")'"
+done
+
+# NETLIST AGAINST NETLIST
+# Layout keeps the registers and their names, so a routed netlist is compared with the
+# netlist it came from register by register.
+if [ -n "$golden" ]; then
+  cp "$(readlink -f "$golden")" "$work/in/golden.v" || fail "cannot copy $golden"
+  cat > "$work/job.yaml" << EOF
+input_paths: ['in/golden.v', 'in/$top.v']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [$quoted]
+registers: paired
+clock: ['$clock']
+$ignore_line
+threads: $threads
+budget_wall_s: $wall
+budget_rss_gb: $rss
+report_json: report.json
+log_file: eqcheck.log
+EOF
+fi
+
 # REFERENCE
+if [ -z "$golden" ]; then
 sources=()
 includes=()
 while read -r line; do
@@ -106,10 +138,6 @@ review=$(grep -c -E '^(stop|z|undriven|latch|full_case|parallel_case|init|async)
 # JOB
 # Registers without a reset may power up in any state, so the proof starts after a reset of
 # a few cycles, long enough for the reset synchronizer.
-quoted=""
-for lib in "${libs[@]}"; do
-  quoted="$quoted${quoted:+, }'$(readlink -f "$lib")'"
-done
 cat > "$work/job.yaml" << EOF
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -131,6 +159,7 @@ budget_rss_gb: $rss
 report_json: report.json
 log_file: eqcheck.log
 EOF
+fi
 
 # CHECK
 start=$(date +%s)
