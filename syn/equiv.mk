@@ -23,6 +23,17 @@ equiv-%:
 	@test -n "$(FLOW_HOME)" || { echo "equiv: FLOW_HOME is not set"; exit 1; }
 	$(call equiv_netlist,$(EQUIV_OUT)/$*/$(EQUIV_KIND),ckb_iob_$*,rtl/ckb_iob_$*.f,$(EQUIV_NETLIST_$*),$(EQUIV_STAGES_$*),clk_i,rst_ni=0,$(EQUIV_LIBS),$(EQUIV_IGNORED_CELLS))
 
+# ROUTED AGAINST SYNTHESIZED
+# The routed netlist of a variant, given as EQUIV_ROUTED_x1=PATH, is proved equal to the
+# synthesized netlist it was laid out from. With equiv-VARIANT this chains to the RTL.
+.PHONY: equiv-routed
+
+equiv-routed: $(addprefix equiv-routed-,$(EQUIV_VARIANTS))
+
+equiv-routed-%:
+	@test -n "$(EQUIV_ROUTED_$*)" || { echo "equiv: give the routed netlist as EQUIV_ROUTED_$*=PATH"; exit 1; }
+	$(call equiv_netlists,$(EQUIV_OUT)/$*/routed,ckb_iob_$*,$(SYN_OUT)/$*/synth/ckb_iob_$*.v,$(EQUIV_ROUTED_$*),clk_i,$(EQUIV_LIBS),TAPCELL_* FILLER* DECAP*)
+
 # UNIT BY UNIT
 # Each unit of the one-port core is synthesized on its own, by the same script and with its
 # default parameters, and proved against its RTL. This covers the synthesis of each unit, not the
