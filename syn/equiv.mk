@@ -32,7 +32,7 @@ equiv-routed: $(addprefix equiv-routed-,$(EQUIV_VARIANTS))
 
 equiv-routed-%:
 	@test -n "$(EQUIV_ROUTED_$*)" || { echo "equiv: give the routed netlist as EQUIV_ROUTED_$*=PATH"; exit 1; }
-	$(call equiv_netlists,$(EQUIV_OUT)/$*/routed,ckb_iob_$*,$(SYN_OUT)/$*/synth/ckb_iob_$*.v,$(EQUIV_ROUTED_$*),clk_i,$(EQUIV_LIBS),TAPCELL_* FILLER* DECAP*)
+	$(call equiv_netlists,$(EQUIV_OUT)/$*/routed_to_synth,ckb_iob_$*,$(SYN_OUT)/$*/synth/ckb_iob_$*.v,$(EQUIV_ROUTED_$*),clk_i,$(EQUIV_LIBS),TAPCELL_* FILLER* DECAP*)
 
 # UNIT BY UNIT
 # Each unit of the one-port core is synthesized on its own, by the same script and with its
