@@ -8,6 +8,10 @@ X4_FILES := dv/tb/x4_sim.f
 include dv/tests/x4.mk
 include syn/synth.mk
 include syn/pnr.mk
+include tools/equiv.mk
+include syn/equiv.mk
+include tools/gates.mk
+include dv/gates.mk
 
 BUILD := build
 VARIANTS := x1 x4
