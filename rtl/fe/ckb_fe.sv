@@ -99,8 +99,10 @@ module ckb_fe
     input  logic                      r_upper_i,  // 128-bit port: upper half of the row
 
     // SAFETY
-    output ckb_fault_t [4:0] fault_o,    // AW, W, AR, B and R egress, WLAST
+    output ckb_fault_t [4:0] fault_o,      // AW, W, AR, B and R egress, WLAST
     input  ckb_inj_t         inj_i,
+    input  logic             inj_yield_i,  // a port ahead takes the flip in this cycle
+    output logic             inj_want_o,   // a transfer would take the flip, before the yield
     output logic             inj_fire_o
 );
 
@@ -124,6 +126,7 @@ module ckb_fe
 
   logic [BurstCntW-1:0] wbursts_q;
   ckb_fault_t b_fault, r_fault, r_fault_pend_q;
+  logic [4:0] inj_want;
   logic [4:0] inj_fire;
   logic inj_fire_q;
 
@@ -185,6 +188,8 @@ module ckb_fe
       .out_o         (aw),
       .fault_o       (fault_o[0]),
       .inj_i         (inj_i),
+      .inj_yield_i   (inj_yield_i),
+      .inj_want_o    (inj_want[0]),
       .inj_fire_o    (inj_fire[0])
   );
 
@@ -232,6 +237,8 @@ module ckb_fe
       .fault_o       (fault_o[1]),
       .wlast_fault_o (fault_o[4]),
       .inj_i         (inj_i),
+      .inj_yield_i   (inj_yield_i),
+      .inj_want_o    (inj_want[1]),
       .inj_fire_o    (inj_fire[1])
   );
 
@@ -278,6 +285,8 @@ module ckb_fe
       .out_o         (ar),
       .fault_o       (fault_o[2]),
       .inj_i         (inj_i),
+      .inj_yield_i   (inj_yield_i),
+      .inj_want_o    (inj_want[2]),
       .inj_fire_o    (inj_fire[2])
   );
 
@@ -299,20 +308,22 @@ module ckb_fe
       .IdW    (IdW),
       .PortIdx(PortIdx)
   ) u_b (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .b_valid_i (b_valid_i),
-      .b_ready_o (b_ready_o),
-      .b_id_i    (b_id_i),
-      .b_resp_i  (b_resp_i),
-      .bvalid_o  (bvalid_o),
-      .bready_i  (bready_i),
-      .bid_o     (bid_o),
-      .bresp_o   (bresp_o),
-      .bpar_o    (bpar_o),
-      .fault_o   (b_fault),
-      .inj_i     (inj_i),
-      .inj_fire_o(inj_fire[3])
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .b_valid_i  (b_valid_i),
+      .b_ready_o  (b_ready_o),
+      .b_id_i     (b_id_i),
+      .b_resp_i   (b_resp_i),
+      .bvalid_o   (bvalid_o),
+      .bready_i   (bready_i),
+      .bid_o      (bid_o),
+      .bresp_o    (bresp_o),
+      .bpar_o     (bpar_o),
+      .fault_o    (b_fault),
+      .inj_i      (inj_i),
+      .inj_yield_i(inj_yield_i),
+      .inj_want_o (inj_want[3]),
+      .inj_fire_o (inj_fire[3])
   );
 
   ckb_fe_r #(
@@ -340,6 +351,8 @@ module ckb_fe
       .rctl_par_o (rctl_par_o),
       .fault_o    (r_fault),
       .inj_i      (inj_i),
+      .inj_yield_i(inj_yield_i),
+      .inj_want_o (inj_want[4]),
       .inj_fire_o (inj_fire[4])
   );
 
@@ -366,6 +379,7 @@ module ckb_fe
   end
 
   assign inj_fire_o = inj_fire_q;
+  assign inj_want_o = |inj_want;
 
   // OUTSTANDING WRITE BURSTS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -388,6 +402,8 @@ module ckb_fe
   `CKB_ASSERT(a_b_has_burst, bvalid_o && bready_i |-> (wbursts_q != '0))
   `CKB_ASSERT(a_burst_count_range, wbursts_q < BurstCntW'(1023))
   `CKB_ASSERT(a_one_fire, $onehot0(inj_fire))
+  `CKB_ASSERT(a_one_want, $onehot0(inj_want))
+  `CKB_ASSERT(a_yield_no_fire, inj_yield_i |-> inj_fire == '0)
 
   // AXI sources hold valid and payload until ready
   `CKB_ASSUME(m_aw_hold, awvalid_i && !awready_o |=> awvalid_i)

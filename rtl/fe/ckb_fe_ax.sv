@@ -51,6 +51,8 @@ module ckb_fe_ax
     // SAFETY
     output ckb_fault_t fault_o,
     input  ckb_inj_t   inj_i,
+    input  logic       inj_yield_i,  // another port takes the flip in this cycle
+    output logic       inj_want_o,
     output logic       inj_fire_o
 );
 
@@ -95,7 +97,7 @@ module ckb_fe_ax
   pin_t flip_q;  // the transfer after the injected flip, ahead of its check
   logic flip_valid_q;
   xfer_t flipped, checked;
-  logic inj_hit, inj_fired_q;
+  logic inj_live, inj_hit, inj_fired_q;
 
   logic [AddrBytes-1:0] addr_bad;
   logic [AxiCtlBytes-1:0] ctl_bad;
@@ -211,7 +213,9 @@ module ckb_fe_ax
   end
 
   // INJECTION
-  assign inj_hit = inj_i.armed && (inj_i.point == InjPoint) && !inj_fired_q;
+  assign inj_live = inj_i.armed && (inj_i.point == InjPoint) && !inj_fired_q;
+  assign inj_hit = inj_live && !inj_yield_i;
+  assign inj_want_o = inj_live && pin_valid_q;
   assign inj_fire_o = inj_hit && pin_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -27,6 +27,8 @@ module ckb_fe_b
     // SAFETY
     output ckb_fault_t fault_o,
     input  ckb_inj_t   inj_i,
+    input  logic       inj_yield_i,  // another port takes the flip in this cycle
+    output logic       inj_want_o,
     output logic       inj_fire_o
 );
 
@@ -41,7 +43,7 @@ module ckb_fe_b
   logic run_q;
   logic slice_ready;
   hdr_t hdr, hdr_flip, pin_hdr;
-  logic inj_hit, inj_fired_q;
+  logic inj_live, inj_hit, inj_fired_q;
   logic id_bad, ctl_bad, hdr_bad;
   logic held_q;  // the header on the pins was already checked
   ckb_fault_t fault_q;
@@ -59,7 +61,9 @@ module ckb_fe_b
   assign hdr.resp = b_resp_i;
   assign hdr.par = {odd_par8(8'(b_resp_i)), odd_par8(8'(hdr.id))};
 
-  assign inj_hit = inj_i.armed && (inj_i.point == INJ_B) && !inj_fired_q;
+  assign inj_live = inj_i.armed && (inj_i.point == INJ_B) && !inj_fired_q;
+  assign inj_hit = inj_live && !inj_yield_i;
+  assign inj_want_o = inj_live && b_valid_i && b_ready_o;
   assign hdr_flip = inj_hit ? (hdr ^ (HdrW'(1) << inj_i.bit_idx)) : hdr;
   assign inj_fire_o = inj_hit && b_valid_i && b_ready_o;
 

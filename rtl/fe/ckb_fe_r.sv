@@ -36,6 +36,8 @@ module ckb_fe_r
     // SAFETY
     output ckb_fault_t fault_o,
     input  ckb_inj_t   inj_i,
+    input  logic       inj_yield_i,  // another port takes the flip in this cycle
+    output logic       inj_want_o,
     output logic       inj_fire_o
 );
 
@@ -59,7 +61,7 @@ module ckb_fe_r
   logic slice_ready;
   hdr_t hdr;
   beat_t in_beat, flip_beat, pin_beat;
-  logic inj_hit, inj_fired_q;
+  logic inj_live, inj_hit, inj_fired_q;
   logic id_bad, ctl_bad, hdr_bad;
   logic [StrbW-1:0] lane_bad;
   logic data_bad;
@@ -80,7 +82,9 @@ module ckb_fe_r
   assign hdr.last = r_last_i;
   assign hdr.par = {odd_par8({5'b0, r_last_i, r_resp_i}), odd_par8(8'(IdW'(r_id_i)))};
 
-  assign inj_hit = inj_i.armed && (inj_i.point == INJ_R) && !inj_fired_q;
+  assign inj_live = inj_i.armed && (inj_i.point == INJ_R) && !inj_fired_q;
+  assign inj_hit = inj_live && !inj_yield_i;
+  assign inj_want_o = inj_live && r_valid_i && r_ready_o;
   assign flip_beat = inj_hit ? (in_beat ^ (BeatW'(1) << inj_i.bit_idx)) : in_beat;
   assign inj_fire_o = inj_hit && r_valid_i && r_ready_o;
 

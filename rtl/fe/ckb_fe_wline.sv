@@ -40,6 +40,8 @@ module ckb_fe_wline
     output ckb_fault_t fault_o,
     output ckb_fault_t wlast_fault_o,
     input  ckb_inj_t   inj_i,
+    input  logic       inj_yield_i,    // another port takes the flip in this cycle
+    output logic       inj_want_o,
     output logic       inj_fire_o
 );
 
@@ -81,7 +83,7 @@ module ckb_fe_wline
   /* verilator lint_off UNUSEDSIGNAL */
   xfer_t head;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic inj_hit, inj_fired_q;
+  logic inj_live, inj_hit, inj_fired_q;
   logic take;
 
   logic [StrbW-1:0] data_bad;
@@ -136,7 +138,9 @@ module ckb_fe_wline
   end
 
   // INJECTION
-  assign inj_hit = inj_i.armed && (inj_i.point == INJ_W) && !inj_fired_q;
+  assign inj_live = inj_i.armed && (inj_i.point == INJ_W) && !inj_fired_q;
+  assign inj_hit = inj_live && !inj_yield_i;
+  assign inj_want_o = inj_live && pin_valid_q;
   assign inj_fire_o = inj_hit && pin_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

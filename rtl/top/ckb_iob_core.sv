@@ -272,6 +272,26 @@ module ckb_iob_core
   logic [HalfBytes-1:0] dati_par;
   logic dati_perr;
 
+  // FRONT-END INJECTION
+  // Ports take the flip in index order, so only the lowest port with a transfer at the armed point
+  // fires. A port's fire is registered before the safety unit disarms, so the ports see the flip
+  // disarmed in the cycle after any port fires, to keep a second port from taking it.
+  ckb_inj_t fe_inj;
+  logic [NumPorts-1:0] fe_inj_want;
+  logic [NumPorts-1:0] fe_inj_yield;
+  logic fe_inj_fired;
+
+  assign fe_inj_fired = (inj_fire[3+:NumPorts] != '0);
+
+  always_comb begin
+    fe_inj = inj;
+    fe_inj.armed = inj.armed && !fe_inj_fired;
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_inj_yield
+    assign fe_inj_yield[p] = ((fe_inj_want & ((NumPorts'(1) << p) - NumPorts'(1))) != '0);
+  end
+
   // FRONT ENDS
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
     ckb_fe #(
@@ -351,7 +371,9 @@ module ckb_iob_core
         .r_last_i     (r_last[p]),
         .r_upper_i    (r_upper[p]),
         .fault_o      (fe_fault[p]),
-        .inj_i        (inj),
+        .inj_i        (fe_inj),
+        .inj_yield_i  (fe_inj_yield[p]),
+        .inj_want_o   (fe_inj_want[p]),
         .inj_fire_o   (inj_fire[3+p])
     );
 
@@ -718,5 +740,7 @@ module ckb_iob_core
   `include "ckb_assert.svh"
   `CKB_ASSERT(a_no_accept_in_reset, !rst_n |-> (s_awready_o == '0) && (s_arready_o == '0), clk_i,
               1'b1)
+  `CKB_ASSERT(a_one_port_fire, $onehot0(inj_fire[3+:NumPorts]), clk_i, rst_n)
+  `CKB_ASSERT(a_no_fire_after_fire, fe_inj_fired |=> !fe_inj_fired, clk_i, rst_n)
 
 endmodule

@@ -162,6 +162,8 @@ module fe_bench
       .r_upper_i    (r_upper),
       .fault_o      (fault),
       .inj_i        (inj),
+      .inj_yield_i  (1'b0),
+      .inj_want_o   (),
       .inj_fire_o   (inj_fire)
   );
 
