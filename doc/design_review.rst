@@ -242,6 +242,15 @@ detect the case, before the fix.
        logs ``FC_R_DATA_PAR``. SLVERR beats that carry known-bad data are not reported again.
        Point 10 now also flips the data and data parity bits, numbered after the header parity.
      - ``test_x1_rpar``, ``test_x1_points`` (point 10, every bit), ``unit_fe``
+   * - C5. Four ports each with reads queued, and a flip armed at point 10 while R data flows. R
+       beats of two ports changed in one cycle. Every port took the flip from the same armed state,
+       and a port's fire was registered before the safety unit disarmed, so a port handing off in
+       the same cycle or the next one flipped too. Points 0 to 2 and 9 behaved the same.
+     - medium
+     - Ports that present a transfer at the armed point in the same cycle yield to the
+       lowest-numbered one. The armed state seen by the ports drops in the cycle after any port
+       fires. Both terms come from registered state.
+     - ``test_x4_rpar`` one_flip_with_reads_on_every_port, ``test_x4_inject``
 
 Protocol models
 ---------------

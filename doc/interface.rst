@@ -1005,6 +1005,11 @@ sent.
 Error injection arms a one-shot single-bit flip through ``INJ_CTRL``. The flip acts on the next
 transfer at the chosen point and changes the real traffic.
 
+On the four-port variant each port has its own AW, W, AR, B and R points. When several ports
+present a transfer at the armed point in the same cycle, the flip acts on the transfer of the
+lowest-numbered port and the other ports' transfers pass unchanged. The flip is disarmed for every
+port from the cycle after the fire, so exactly one transfer changes per arm.
+
 .. list-table::
    :header-rows: 1
 
