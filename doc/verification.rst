@@ -466,7 +466,9 @@ Not covered
 - Every fatal parity flip of the sweeps is followed by a reset, so no flip was made outside the run
   state.
 - Rule H11 is tested on the one-port variant in per-ID mode only.
-- With several ports presenting an AW, W or AR in the same cycle, the specification does not say
-  which transfer an ``INJ_CTRL`` flip acts on. ``test_x4_inject`` uses one busy port at a time.
+- When several ports present a transfer at the armed point in the same cycle, the flip goes to the
+  lowest-numbered port. Only point 10 is tested that way (``x4_rpar``
+  one_flip_with_reads_on_every_port), and ``test_x4_inject`` uses one busy port at a time, so the
+  tie at points 0 to 2 and 9 was not run at the top level.
 - Layout, the equivalence check and gate-level simulation run outside CI. The README says what was
   run and on which state of the RTL.
