@@ -59,8 +59,8 @@ Each proof task checks one group of properties. An unbounded proof uses property
 reachability (``abc pdr``). A bounded proof is a bounded model check from reset (``abc bmc3``, or
 ``smtbmc`` with yices for the burst table), to the depth given in clock cycles. The times are
 wall-clock times of each task in one ``make formal`` run, with all nine tasks in parallel on a
-shared 8-core machine, front end included. The whole target took 5.5 minutes. The per-task limit
-is 540 seconds.
+shared 8-core machine, front end included. The whole target took about 8.5 minutes. The per-task
+limit is 900 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -76,87 +76,87 @@ is 540 seconds.
      - ``order``
      - bounded, 20 cycles
      - pass
-     - 295 s
+     - 309 s
    * - ``p_order_older_resolved``
      - An ordered line is written only when no older line of its domain is still live.
      - ``order``
      - bounded, 20 cycles
      - pass
-     - 295 s
+     - 309 s
    * - ``p_own_write``
      - A line is written only while its tracker holds a grant for it.
      - ``owner``
      - bounded, 15 cycles
      - pass
-     - 305 s
+     - 258 s
    * - ``p_own_request_once``
      - A get-ownership leaves only for a tracker that neither requests nor owns, and for a line no
        other tracker requests or owns.
      - ``owner``
      - bounded, 15 cycles
      - pass
-     - 305 s
+     - 258 s
    * - ``p_own_one_per_line``
      - At most one tracker requests or owns a line.
      - ``owner``
      - bounded, 15 cycles
      - pass
-     - 305 s
+     - 258 s
    * - ``p_own_none_after_flush``
      - No ownership is held when the flush reports done.
      - ``owner``
      - bounded, 15 cycles
      - pass
-     - 305 s
+     - 258 s
    * - ``p_own_none_after_link_loss``
      - No release-class message or data beat leaves in the cycle after a link loss.
      - ``link``
      - unbounded
      - pass
-     - 179 s
+     - 160 s
    * - ``p_alloc_free_tracker``
      - A line is allocated only to a tracker with no live line.
      - ``lines``
      - unbounded
      - pass
-     - 277 s
+     - 285 s
    * - ``p_end_live_tracker``
      - A line ends only on a tracker with a live line, so every allocated line ends at most once.
      - ``lines``
      - unbounded
      - pass
-     - 277 s
+     - 285 s
    * - ``p_b_once_per_burst``
      - A B leaves for an ID only while a burst of that ID has taken its last entry and is not yet
        answered.
      - ``burst``
      - bounded, 12 cycles
      - pass
-     - 327 s
+     - 416 s
    * - ``p_b_after_lines``
      - A B leaves only when no tracker holds a line of its burst and every write-line sent for it
        is acknowledged.
      - ``burst``
      - bounded, 12 cycles
      - pass
-     - 327 s
+     - 416 s
    * - ``p_commit_bound``
      - An owned head whose fabric accepts and has credits is committed within 16 cycles.
      - ``commit``
      - bounded, 30 cycles
      - pass
-     - 292 s
+     - 485 s
    * - ``p_retry_bound``
      - A line issues at most ``RETRY_MAX + 1`` get-ownerships.
      - ``retry``
      - bounded, 24 cycles
      - pass
-     - 238 s
+     - 226 s
 
-The covers of task ``reach`` (184 s) were reached at these depths, so the bounded tasks see them:
+The covers of task ``reach`` (195 s) were reached at these depths, so the bounded tasks see them:
 a flush done after a forced end with nothing in flight at cycle 3, a merge at 5, a snoop give-up at 9, a second
 get-ownership of one line at 11 and two ordered write-lines of one domain at 15. Task
-``reach_burst`` (297 s) reached a B without error for the followed slot at cycle 7. The tracker
+``reach_burst`` (352 s) reached a B without error for the followed slot at cycle 7. The tracker
 proofs leave the burst table free, so B traffic is covered only by the ``burst`` task.
 
 The simulator checks a looser commit bound, ``2 * NumTrk + 12`` cycles, because at 48 trackers a

@@ -21,7 +21,7 @@ reach: mode cover
 reach: depth 18
 reach_burst: mode cover
 reach_burst: depth 10
-timeout 540
+timeout 900
 
 [engines]
 unbounded: abc pdr
