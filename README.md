@@ -23,119 +23,185 @@ hand-written SystemVerilog for one clock at 575 MHz in ASAP7.
 ## Features
 
 - Two variants over one core (`ckb_iob_core`): one 256-bit AXI4 port with 64 IDs (`ckb_iob_x1`),
-  and four 128-bit ports with 16 IDs each (`ckb_iob_x4`) behind a weighted round-robin port
-  arbiter with per-port QoS caps.
+  and four 128-bit ports with 16 IDs each (`ckb_iob_x4`) behind a port arbiter that serves the ports
+  by their QoS weights, with per-port caps on trackers and burst slots.
 - INCR, WRAP and FIXED bursts with narrow, unaligned and zero-strobe beats, split into 64-byte lines.
+  WLAST is checked against LEN.
 - Four power-of-two address windows per port with translation by upper-bit replacement.
 - Per-ID, per-port strict and relaxed ordering domains with 8-bit sequence numbers.
-- Up to 48 lines acquiring ownership in parallel, snoop give-up with a retry bound, same-line merge.
+- Up to 48 lines acquiring ownership in parallel, snoop give-up with a retry bound, same-line merge,
+  and a commit pick that gives the ports turns by their weights.
 - Read-once reads returned through a reorder buffer in AXI order per ID.
 - Credit-based fabric port with two request classes, snoop responses on their own credits, and a
-  four-phase link handshake.
-- Odd byte parity from pin to pin, inbound and outbound header checks, RAM read checks, transaction
-  timeouts, an ordering watchdog, error injection and a fault log.
+  four-phase link handshake. The conditions the fabric must meet, including the credits it must
+  grant for a given credit loop, are stated in the specification.
+- Odd byte parity from pin to pin, inbound and outbound header checks, R data parity at the pins,
+  RAM read checks, transaction timeouts, an ordering watchdog that also follows merged bursts, error
+  injection and a fault log.
 - Shadow configuration applied per port under traffic, and a flush to a safe state.
 - A C register header, `sw/include/ckb_iob_regs.h`.
 
 The interface and register map are specified in `doc/interface.rst`. The design review and the
-protocol model findings are in `doc/design_review.rst`.
+protocol model findings are in `doc/design_review.rst`, the test plan in `doc/verification.rst` and
+the formal proofs in `doc/formal.rst`.
 
 ## Building and testing
 
 ```
-make lint test elab mutants
+make lint test elab mutants coverage formal
 ```
 
 This is the command CI runs (`.ci/run`, which installs the Python packages of
-`dv/requirements.txt` first). `make lint` runs Verilator and slang on both variants, `make test`
-runs the unit testbenches, the Python model tests, the register header test and the cocotb
-top-level tests of both variants on the simulator, `make elab` checks the elaborated design for
-latches, loops and bad drivers, and `make mutants` runs the deliberate test bugs of
-`dv/mutants/table.tsv` against the tests named there. A test that fails today stays in the suite and
-is listed in `dv/known_failures.txt`, which does not fail the run.
+`dv/requirements.txt` first).
 
-`make coverage` measures line and branch coverage of the RTL on Verilator and checks the cover
-points. The Verilator runs of `make test` count their hits as they go, so the target reuses them
-while they are newer than every source and runs them again otherwise. It adds a Verilator run of
-every unit testbench, whose hits count toward the same source lines. Each variant is measured over
-the files of its own file list, from its own top-level runs and the unit runs, and must reach 90% of
-its lines and of its branches. A branch is an arm of an `if`, a `case` item or an arm of `?:`.
-The target also fails on a missing or unreadable coverage file and on a cover property or cocotb
-cover bin that no run hit, unless `dv/coverage_waivers.txt` lists it. That file holds every
-exclusion with its reason. The figures per unit are kept in `build/coverage/rtl.txt`, and the lines
-and branches never reached in `build/coverage/x1/missed.txt` and `x4/missed.txt`.
+- `make lint` runs Verilator -Wall and slang on both variants.
+- `make test` runs the unit testbenches, the Python model tests, the register header test and the
+  cocotb top-level tests of both variants, on the simulator and again on Verilator.
+- `make elab` checks the elaborated design of both variants for latches, loops and bad drivers.
+- `make mutants` runs the deliberate test bugs of `dv/mutants/table.tsv` against the tests named
+  there.
+- `make coverage` measures line and branch coverage of the RTL on Verilator, per unit and per
+  variant, and checks the cover points. It reuses the hits that the Verilator runs of `make test`
+  count while they are newer than every source, and adds a Verilator run of every unit testbench.
+  Every exclusion is a line of `dv/coverage_waivers.txt` with its reason.
+- `make formal` runs the SymbiYosys proofs of the write engine at four trackers.
 
-`make synth` synthesizes both variants at the ASAP7 slow corner and times the netlists, and `make
-model` runs the two Murphi protocol models. Neither is part of CI.
-`make model` runs the two Murphi models under rumur and is not part of CI. The tools that run each
-step, with their versions, are listed in `tools/README.rst`.
+A test that fails today stays in the suite and is listed in `dv/known_failures.txt`, which does not
+fail the run.
+
+Outside CI, `make synth` synthesizes and times both variants at the ASAP7 slow corner, `make pnr`
+lays each variant out whole in the stock OpenROAD flow scripts for ASAP7 (settings in `syn/pnr/`,
+constraints in `syn/ckb_iob.sdc`), and `make model` runs the two Murphi protocol models. The tools
+that run each step, with their versions, are listed in `tools/README.rst`.
 
 ## Measured results
 
+Figures from `make test` come from the log of the named test module, on the simulator and, with the
+same result, on Verilator.
+
 | Figure | Target | Measured | Source |
 |---|---|---|---|
-| Full-line writes, one ID, 60-cycle round trip and credit loop, one-port | 0.90 of 32 B/cycle | 0.915 | `make test` (`test_x1_perf`) |
-| The same over four ports / two ports, four-port | 0.90 of 32 B/cycle | 0.879 / 0.896 | `make test` (`test_x4_perf`) |
-| Window change with 48 writes issued on the port, one-port / four-port | 2,000 cycles | 200 / 419 | `make test` (`test_x1_config`, `test_x4_config`) |
-| Flush under traffic to the safe state, one-port / four-port | 4,000 cycles | 91 / 93 | `make test` (`test_x1_config`, `test_x4_reset`) |
-| Injected single-bit fault to the fault pins, every injection point | 16 cycles | 2 to 4 | `make test` (`test_x1_inject`) |
+| Full-line writes, one ID, 60-cycle round trip and credit loop, one-port: sustained after the first 200 lines (first W to last) | 0.90 of 32 B/cycle | 0.978 (0.981) | `make test` (`test_x1_perf`) |
+| The same on the four-port variant over four ports / over two ports | 0.90 of 32 B/cycle | 0.979 (0.990) / 0.978 (0.980) | `make test` (`test_x4_perf`) |
+| Spread of the finish of ports with equal weights and equal work, four / two ports | a few percent (the test allows 3% of the run) | 2.4% / 1.9% | `make test` (`test_x4_perf`) |
+| 32-byte writes to consecutive addresses / 64-byte bursts at a 2-byte offset, one ID | none stated | 0.251 / 0.253 of 32 B/cycle | `make test` (`test_x1_sweep`) |
+| Window change with 48 writes in flight: one-port with three CPUs on the same lines / one-port / four-port with the other ports running | 2,000 cycles | 306 / 200 / 420 | `make test` (`test_x1_flush`, `test_x1_config`, `test_x4_config`) |
+| Flush with 48 writes and 48 reads in flight, one-port, fabric answers held 300 / 3,000 cycles | 4,000 cycles | 371 / 1,032 | `make test` (`test_x1_flush`) |
+| Flush under random traffic, one-port / four-port | 4,000 cycles | 91 / 82 | `make test` (`test_x1_config`, `test_x4_reset`) |
+| Single-bit parity fault to the fault pins, every parity bit at the AXI pins, every bit of the inbound flits and of injection points 0 to 10 | 16 cycles | 2 to 5 | `make test` (`test_x1_sweep`, `test_x1_points`) |
 | Snoop to snoop-response | 6 cycles | met in every checked case | `make test` (`test_x1_fabric`) |
-| Setup slack at 575 MHz, slow corner, netlist with wires by fan-out, one-port / four-port | 0 ps | -6.1 / +62.9 ps | `make synth` |
-| Setup slack, synthesis estimate after layout, one-port / four-port | 0 ps | +213 / +228 ps | `make synth` |
-| Hold slack, fast corner, before placement | 0 ps | -1.5 ps (288 macro data pins) | `make synth` |
-| Cells and area, one-port / four-port | | 218,242 cells, 34,378 um2 / 314,956 cells, 48,930 um2 | `make synth` |
-| Mutants killed (deliberate test bugs) | 30, at most 2 waived | 28, 2 waived as equivalent | `make mutants` |
-| Lines / branches reached, one-port RTL, 30 points excluded | 90% / 90% | 99.7% / 98.7% | `make coverage` |
-| Lines / branches reached, four-port RTL, 20 points excluded | 90% / 90% | 99.7% / 98.8% | `make coverage` |
-| Cover properties / cocotb cover bins hit | all, or listed | 18 of 18 / all but fault code 18 | `make coverage` |
+| Setup slack at 575 MHz, slow corner, synthesized netlist with wires by fan-out, one-port / four-port | 0 ps | +71.3 / +49.3 ps | `make synth` |
+| Setup slack expected after layout by synthesis, one-port / four-port | 0 ps | +202 / +208 ps | `make synth` |
+| Cells and area after synthesis, one-port / four-port | | 234,491 cells, 36,685 um2 / 332,154 cells, 51,615 um2 | `make synth` |
+| After layout, one-port: setup / hold at the slow (WC) corner, setup / hold at the fast (BC) corner | 0 ps | +59.4 / +54.0 / +396.6 / +14.4 ps | `make pnr-x1` |
+| After layout, one-port: worst recovery / removal | 0 ps | +494.2 / +85.9 ps | `make pnr-x1` |
+| After layout, four-port, earlier RTL: setup / hold WC, setup / hold BC | 0 ps | +32.8 / +57.6 / +395.1 / +23.2 ps | `make pnr-x4` |
+| Router DRC violations / unrouted nets, one-port / four-port | 0 / 0 | 0 / 0, 0 / 0 | `make pnr` |
+| Cells and area after layout, one-port / four-port (earlier RTL) | | 274,589 cells, 40,293 um2 / 377,305 cells, 54,720 um2 | `make pnr` |
+| Equivalence of the whole synthesized netlist with the RTL, one-port / four-port | proved | no answer after 2,697 s / 2,324 s | `make equiv` |
+| Equivalence of each one-port core unit, synthesized alone, with its RTL | proved | proved, 7 of 7 | `make equiv-units` |
+| Equivalence of the routed one-port netlist with its synthesized netlist | proved | proved | `make equiv-routed-x1` |
+| Synthesized netlist runs full-line writes, reads and snoops against the RTL's checkers, one-port / four-port | pass | pass / pass | `make gates` |
+| Control outputs known after a reset started from X, one-port / four-port | all | 17 of 17 / 32 of 32 | `make gates` |
+| Mutants (deliberate test bugs), 34 rows | 30 faults, at most 2 waived | 30 killed, 2 waived as equivalent, 2 lines not found (M03, since pointed at its moved line, and M11, whose line was rewritten) | `make mutants` |
+| Lines / branches reached, one-port RTL, 30 points excluded | 90% / 90% | 99.6% / 98.7% | `make coverage` |
+| Lines / branches reached, four-port RTL, 20 points excluded | 90% / 90% | 99.6% / 98.7% | `make coverage` |
+| RTL cover properties / cocotb cover points hit | all, or listed | 20 of 20 / 21 of 21 | `make coverage` |
+| Write-engine properties at four trackers | all proved | 13 of 13: 3 unbounded, 10 bounded at 12 to 30 cycles | `make formal` |
 | Message model / cycle model, states explored | no error, no deadlock | 1,278,837 / 687,040 | `make model` |
 
 One 128-bit port carries at most 16 bytes per cycle, half of the fabric's rate, so the four-port
-figure is measured over two or more ports. Layout (`make pnr`), the equivalence check of a netlist and
-gate-level simulation have not been run.
+figure is measured over two or more ports. The synthesis figures are from the current RTL. The
+one-port layout was made from the RTL before the change that gives one injection flip to one port,
+and the four-port layout, the equivalence checks and the gate-level runs from the RTL before the
+write-engine, front-end, read-engine and injection changes listed under known issues.
+`doc/formal.rst` gives each property with its depth and time.
 
 ## Known issues
 
-Each line is a target missed, a test that fails, a step not yet built or run, or a weakness found
-by reasoning or a probe.
+Each line is a target missed, a test that fails, a step not fully run, or a weakness found by
+reasoning or a probe.
 
-- Full-line write throughput on the four-port variant is 0.879 of 32 bytes per cycle over four
-  ports and 0.896 over two, against 0.90 (`test_x4_perf`, listed in `dv/known_failures.txt`). The
-  commit pick favours some ports, so the ports finish up to 245 cycles apart.
-- The one-port netlist misses setup by 6.1 ps at 9 endpoints (commit stage to the failed-domain
-  tags of the ordering tracker) with wires estimated by fan-out (`make synth`). The synthesis
-  estimate after layout passes by 213 ps, and an earlier state of the write engine met by 91.1 ps.
-  The four-port cell count and area come from a run before the last write-engine change, which
-  added 96 flops.
-- Hold at the fast corner misses by 1.5 ps before placement on the reorder buffer macro's data pins.
-  Layout, which inserts hold buffers, has not been run.
-- Layout (`make pnr`), the equivalence check of a netlist against the RTL and gate-level simulation
-  are not built yet.
-- The SymbiYosys proofs at four trackers (`make formal`) are not built yet. The Murphi models cover the protocol and the write engine's pipeline
-  only, and leave out what `doc/design_review.rst` lists.
-- Synthesis flags 29 reads of 48- and 96-entry arrays by 6- and 7-bit indexes. Whether every index
-  stays in range has not been checked, so the netlist and the simulation may differ there.
+- Layout was not run again on the current RTL. The one-port layout predates the injection change
+  in the front ends, and the four-port layout predates the other RTL changes as well and was
+  routed with the macro placement before the pin-edge offset of `syn/pnr/macros.tcl`. That offset
+  comes from one failing and two clean runs, not from a rule of the macro's LEF.
+- The equivalence check of a whole netlist with its RTL ends with no answer at its time budget on
+  both variants (`make equiv`). The proofs that pass cover the one-port core units synthesized
+  alone, with their default parameters and without the core and top logic around them, and the
+  routed one-port netlist against its synthesized netlist. Every equivalence pass treats an array
+  read past the end of a 48- or 96-entry array as free and starts after a reset of four cycles.
+- The equivalence and gate-level runs were made on the synthesized netlists of the RTL before the
+  write-engine, front-end, read-engine and injection changes above. The four-port routed
+  netlist was neither checked nor simulated.
+- Hold repair in layout adds about 19,500 buffers on the one-port build and 31,300 on the four-port
+  build, mostly behind input ports, because the minimum input delay is counted from the clock at
+  the port while the clock tree adds about 380 ps at the registers. The register-file macro library
+  has one corner only, and no DRC was run on the merged GDS beyond the router's own check.
+- After a write-ack with error status the home refuses the rest of that ordered domain until the
+  link goes down (rule H11, a condition of use). The bridge shows this only as `FC_WACK_ERR`, not in
+  `DOM_FAILED`, and software recovers by a flush and a reset. H11 is tested on the one-port variant
+  in per-ID mode only, and the Murphi models leave out H10 and H11.
+- After `FC_WLAST` a port drops every write until reset, also after a resume. `FC_WLAST` is found
+  when a beat is paired with its place in the burst, so it can come more than 16 cycles after the W
+  handshake when W runs ahead of AW.
+- On the four-port variant, a flip armed while several ports present a transfer is tested at the
+  top level at point 10 (R) only. An `INJ_CTRL` arm written in the cycle after a fire is lost,
+  because the disarm of that fire overrides it.
+- A B fault and an R fault share one fault source per port with a one-deep wait, so an R fault can
+  be lost if B faults arrive in two consecutive cycles (found by reading the RTL, not tested).
+- Merged partial-line streams on one ID run at about 0.25 of 32 bytes per cycle, against 0.455 for
+  the same writes without merging. The specification states no rate for them.
 - Four ports share one reorder-buffer read per cycle, so with three or four ports reading full lines
-  each gets 0.5 to 0.67 beats per cycle.
-- On the four-port variant one ID loads a B response at most every second cycle.
-- The ordering watchdog does not check that an older burst merged into a newer burst's line waits
-  for that line's write-ack, because no write-line carries the older slot.
-- After a forced end the write engine no longer reports write-acks to unknown slots as protocol
-  faults, and a lost link is reported by both the fabric port and the write engine.
-- A flipped mask bit inside the write buffer and the limit of 127 write-lines awaiting their
-  write-ack are covered by assertions and by design, but no test reaches them yet.
+  each gets 0.5 to 0.67 beats per cycle. On the four-port variant one ID loads a B response at most
+  every second cycle.
+- With the reset caps a port's weight cannot raise its share of full-line writes beyond what its 24
+  write burst slots carry, about 0.15 lines per cycle. An urgent commit pick counts against the
+  turn's port even when it serves another port (found by reasoning, not tested).
+- If the master holds RREADY low through the whole safe state and software resumes, later pieces
+  of a read burst accepted before the flush are taken after the resume and return OKAY after that
+  burst's SLVERR beats.
+- The ordering watchdog does not check that a B waits for a write-line that has not yet left the
+  bridge. After a forced end the write engine no longer reports write-acks to unknown slots as
+  protocol faults, and a lost link is reported by both the fabric port and the write engine.
 - The write checker counts a line as written when a later line of its domain, merged into the same
-  write-line, covers all of its bytes, even if the earlier line itself was never written.
-- WLAST is not checked against LEN, so a master whose WLAST disagrees with LEN is not flagged.
-- Fault code 18 (`FC_R_DATA_PAR`) is never raised, because no RTL checks R data parity at the pins,
-  so its cover bin stays empty (`make coverage`).
+  write-line, covers all of its bytes, and its order check skips a line that the home answered with
+  error status, so only the directed tests catch a later line of that domain applied after it.
+- Synthesis still flags reads of 48- and 96-entry arrays by 6- and 7-bit indexes. Each is in range
+  by construction or carries an assertion that its index is below the depth when the value is used,
+  and the assertions run in every simulation (see the synthesis notes below).
+- The formal proofs run at the full 96 burst slots and 64 domains, because those sizes are package
+  constants, and use only two domains and four lines. Ten of the thirteen properties are bounded (12
+  to 30 cycles). The harness allows a failed-domain clear only while the engine is idle and assumes
+  a lost link stays down for at least 8 cycles, which was not checked against the link bring-up.
+- The Murphi cycle model still takes the release credit at commit select, where the RTL now takes
+  it when the flit leaves. The write-engine unit testbench builds the one-port configuration only.
 - Verilator 5.052 never counts an `if` arm or `case` item of a function that ends in a `return`, and
-  it folds a function without arguments to a constant. The points of this kind are excluded in
-  `dv/coverage_waivers.txt` and have no line or branch figure.
-- The unit testbenches run on Verilator for coverage from a zeroed start state, not from the random
-  one they get on the simulator.
-- `make coverage` took 20 minutes with two jobs on a shared, heavily loaded machine, of which the
-  Verilator builds of the unit testbenches took 17. Its time on eight free cores has not been
-  measured.
-- The core assertion that no port accepts during reset can fire at the first edge on Verilator when
-  the reset synchronizer starts low. The four-port environment sets the synchronizer first.
+  folds a function without arguments to a constant. Those points are excluded in
+  `dv/coverage_waivers.txt`. The unit testbenches run on Verilator from a zeroed start state, not
+  from the random one they get on the simulator. On Verilator the one-port environment starts its
+  clock high, so a random start could meet a clock edge before reset is applied.
+- Injection points 11 and 12 (the RAM read ports) have no pin transfer to count the 16 cycles from,
+  so their bound was reported but not measured. Every fatal parity flip of the sweeps is followed
+  by a reset.
+- The bridge model predicts OKAY for burst shapes the bridge does not perform, so the tests set
+  those expectations themselves. The four-port environment has no check of reads that race writes.
+
+## Synthesis notes
+
+Synthesis flags reads of arrays whose index is wider than the array. Each was dealt with as below,
+and every assertion named runs in every simulation.
+
+| Unit | Read | Remedy |
+|---|---|---|
+| write engine intake | merge tail flags by `e2_tail_q` | read through the one-hot candidate, so in range by construction; `a_cand_is_tail`, `a_tail_range` |
+| write engine intake | tail tracker info by `e2_tail_q` | `a_tail_range` |
+| write trackers | `info_q[acq_idx]`, `freed_o[wait_idx_q]` | `a_acq_idx_range`, `a_wait_idx_range` |
+| commit stage | tracker flags by `pick_idx` | `a_pick_idx_range` |
+| write engine | `info[done_idx]` | `a_done_idx_range` |
+| burst table | slot state by `b_slot_q`, `sent_q[pred_q]`, `link_sent_q[key_tail_q]`, B observation by port | `a_b_slot_range`, `a_pred_range`, `a_key_tail_range`, `a_obs_port_range` |
+| read trackers | `sel_q[prev_q]` | `a_prev_in_range` |
+| read piece generator | piece, response, zero and slot by `stage_trk` | `a_stage_in_range` |
+| FIFO | `mem_q[rd_ptr_q]` | `a_pointers_in_range` |
+| reorder-buffer output | `s2_row_q[flip_bit_i]` | read only when the bit is below the row width |
+| read engine | beat info and row by `read_port`, one-port build | index tied to 0; `a_read_port_in_range` |
