@@ -1,6 +1,5 @@
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles
 
 from dv.env import env as x1
 from dv.env.env_x4 import INJECTION_PINS, PORTS, X4Env
@@ -10,33 +9,6 @@ from dv.tests.gates_common import check_outputs_after_reset
 
 LIMIT_US = 400
 PREFIXES = [f"s{port}_axi_" for port in range(PORTS)]
-
-
-class GatesX4Env(X4Env):
-    """The four-port environment without its write to the reset synchronizer, which a netlist
-    lacks. The netlist starts from X, so the reset's falling edge reaches every flop."""
-
-    async def start(self, reset_cycles=8, link=True):
-        dut = self.dut
-        self.clock_task = Clock(dut.clk, x1.CLK_NS, unit="ns").start()
-        dut.rst_n.value = 0
-        dut.clear_flags.value = 1
-        self._drive_injection_idle()
-        for port in range(PORTS):
-            for name in ("awlock", "awcache", "awprot", "awqos", "arlock", "arcache", "arprot",
-                         "arqos"):
-                getattr(dut, f"s{port}_axi_{name}").value = 0
-        self.fabric.start()
-        self._set_pauses()
-        await RisingEdge(dut.clk)
-        dut.clear_flags.value = 0
-        await ClockCycles(dut.clk, reset_cycles)
-        dut.rst_n.value = 1
-        self.in_reset = False
-        self.last_progress = self.fabric.now()
-        self.monitor_task = cocotb.start_soon(self._monitor())
-        if link:
-            await self.fabric.link_up(timeout_cycles=500)
 
 
 # The reset check runs first, while the netlist still holds its power-up unknowns
@@ -49,7 +21,7 @@ async def control_outputs_known_after_reset(dut):
 
 @cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
 async def line_writes_reads_and_snoops(dut):
-    env = GatesX4Env(dut, seed=191)
+    env = X4Env(dut, seed=191)
     await env.start()
     flits = FlitLog(env.fabric)
     cpus = [env.add_cpu(agent) for agent in range(1, 9)]
