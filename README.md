@@ -95,13 +95,14 @@ same result, on Verilator.
 | Cells and area after synthesis, one-port / four-port | | 234,491 cells, 36,685 um2 / 332,154 cells, 51,615 um2 | `make synth` |
 | After layout, one-port: setup / hold at the slow (WC) corner, setup / hold at the fast (BC) corner | 0 ps | +29.0 / +59.4 / +389.2 / +13.3 ps | `make pnr-x1` |
 | After layout, one-port: worst recovery / removal | 0 ps | +346.8 / +158.8 ps | `make pnr-x1` |
-| After layout, four-port, earlier RTL: setup / hold WC, setup / hold BC | 0 ps | +32.8 / +57.6 / +395.1 / +23.2 ps | `make pnr-x4` |
+| After layout, four-port: setup / hold WC, setup / hold BC | 0 ps | +15.9 / +56.5 / +395.2 / +21.2 ps | `make pnr-x4` |
+| After layout, four-port: worst recovery / removal | 0 ps | +419.1 / +88.7 ps | `make pnr-x4` |
 | Router DRC violations / unrouted nets, one-port / four-port | 0 / 0 | 0 / 0, 0 / 0 | `make pnr` |
-| Cells and area after layout, one-port / four-port (earlier RTL) | | 278,012 cells, 40,500 um2 / 377,305 cells, 54,720 um2 | `make pnr` |
+| Cells and area after layout, one-port / four-port | | 278,012 cells, 40,500 um2 / 408,834 cells, 58,411 um2 | `make pnr` |
 | Equivalence of the whole synthesized netlist with the RTL, one-port / four-port | proved | no answer after 2,697 s / 2,324 s | `make equiv` |
 | Equivalence of each one-port core unit, synthesized alone, with its RTL | proved | proved, 7 of 7 | `make equiv-units` |
-| Equivalence of the routed one-port netlist with its synthesized netlist | proved | proved in 14 s | `make equiv-routed-x1` |
-| Synthesized netlist runs full-line writes, reads and snoops against the RTL's checkers, one-port / four-port; routed one-port netlist | pass | pass / pass; pass | `make gates` |
+| Equivalence of the routed netlist with its synthesized netlist, one-port / four-port | proved | proved in 14 s / 25 s | `make equiv-routed` |
+| Synthesized and routed netlists run full-line writes, reads and snoops against the RTL's checkers, one-port / four-port | pass | pass / pass | `make gates` |
 | Control outputs known after a reset started from X, one-port / four-port | all | 17 of 17 / 32 of 32 | `make gates` |
 | Mutants (deliberate test bugs), 34 rows | 30 faults, at most 2 waived | 31 killed, 2 waived as equivalent, 1 line not found (M11, whose line was rewritten) | `make mutants` |
 | Lines / branches reached, one-port RTL, 30 points excluded | 90% / 90% | 99.6% / 98.7% | `make coverage` |
@@ -111,9 +112,9 @@ same result, on Verilator.
 | Message model / cycle model, states explored | no error, no deadlock | 1,278,837 / 687,040 | `make model` |
 
 One 128-bit port carries at most 16 bytes per cycle, half of the fabric's rate, so the four-port
-figure is measured over two or more ports. The synthesis, one-port layout and gate-level figures
-are from the current RTL. The four-port layout and the whole-netlist equivalence runs are from the
-RTL before the write-engine, front-end, read-engine and injection changes listed under known issues.
+figure is measured over two or more ports. The synthesis, layout and gate-level figures are from
+the current RTL. The equivalence runs against the RTL, whole and unit by unit, are from the RTL
+before the write-engine, front-end, read-engine and injection changes of this version.
 `doc/formal.rst` gives each property with its depth and time.
 
 ## Known issues
@@ -121,18 +122,17 @@ RTL before the write-engine, front-end, read-engine and injection changes listed
 Each line is a target missed, a test that fails, a step not fully run, or a weakness found by
 reasoning or a probe.
 
-- The four-port layout was made from the RTL before the write-engine, front-end, read-engine and
-  injection changes of this version, with the macro placement before the pin-edge offset of
-  `syn/pnr/macros.tcl`. That offset comes from one failing and two clean runs, not from a rule of
-  the macro's LEF.
+- The pin-edge offset of the macros in `syn/pnr/macros.tcl` comes from one failing and two clean
+  layout runs, not from a rule of the macro's LEF, so another die size could still show pin-access
+  faults at the macros.
 - The equivalence check of a whole netlist with its RTL ends with no answer at its time budget on
   both variants (`make equiv`). The proofs that pass cover the one-port core units synthesized
-  alone, with their default parameters and without the core and top logic around them, and the
-  routed one-port netlist against its synthesized netlist. Every equivalence pass treats an array
+  alone, with their default parameters and without the core and top logic around them, and each
+  routed netlist against its synthesized netlist. Every equivalence pass treats an array
   read past the end of a 48- or 96-entry array as free and starts after a reset of four cycles.
-- The whole-netlist equivalence runs were made on the synthesized netlists of the earlier RTL. The
-  four-port routed netlist was neither checked nor simulated.
-- Hold repair in layout adds about 20,800 buffers on the one-port build and 31,300 on the four-port
+- The equivalence runs against the RTL, whole and unit by unit, were made on the synthesized
+  netlists of the earlier RTL and were not run again.
+- Hold repair in layout adds about 20,800 buffers on the one-port build and 41,600 on the four-port
   build, mostly behind input ports, because the minimum input delay is counted from the clock at
   the port while the clock tree adds about 380 ps at the registers. The register-file macro library
   has one corner only, and no DRC was run on the merged GDS beyond the router's own check.
