@@ -84,7 +84,7 @@ same result, on Verilator.
 | Full-line writes, one ID, 60-cycle round trip and credit loop, one-port: sustained after the first 200 lines (first W to last) | 0.90 of 32 B/cycle | 0.978 (0.981) | `make test` (`test_x1_perf`) |
 | The same on the four-port variant over four ports / over two ports | 0.90 of 32 B/cycle | 0.979 (0.990) / 0.978 (0.980) | `make test` (`test_x4_perf`) |
 | Spread of the finish of ports with equal weights and equal work, four / two ports | a few percent (the test allows 3% of the run) | 2.4% / 1.9% | `make test` (`test_x4_perf`) |
-| 32-byte writes to consecutive addresses / 64-byte bursts at a 2-byte offset, one ID | none stated | 0.251 / 0.253 of 32 B/cycle | `make test` (`test_x1_sweep`) |
+| 32-byte writes to consecutive addresses / 64-byte bursts at a 2-byte offset, one ID | near full rate, no figure stated | 0.251 / 0.253 of 32 B/cycle | `make test` (`test_x1_sweep`) |
 | Window change with 48 writes in flight: one-port with three CPUs on the same lines / one-port / four-port with the other ports running | 2,000 cycles | 306 / 200 / 420 | `make test` (`test_x1_flush`, `test_x1_config`, `test_x4_config`) |
 | Flush with 48 writes and 48 reads in flight, one-port, fabric answers held 300 / 3,000 cycles | 4,000 cycles | 371 / 1,032 | `make test` (`test_x1_flush`) |
 | Flush under random traffic, one-port / four-port | 4,000 cycles | 91 / 82 | `make test` (`test_x1_config`, `test_x4_reset`) |
