@@ -89,6 +89,7 @@ module ckb_fe_wline
   logic [StrbW-1:0] data_bad;
   logic [StrbW/8-1:0] strb_bad;
   logic pin_bad;
+  logic last_bad;
 
   logic beat_valid_q;
   logic beat_bad_q;
@@ -162,12 +163,9 @@ module ckb_fe_wline
   for (genvar j = 0; j < StrbW / 8; j++) begin : g_strb_chk
     assign strb_bad[j] = par_bad(checked.strb[8*j+:8], checked.strb_par[j]);
   end
-  assign pin_bad = (|data_bad) || (|strb_bad) || par_bad(8'(checked.last), checked.last_par);
-  assign checked_slot = '{
-          bad: pin_bad,
-          last_bad: par_bad(8'(checked.last), checked.last_par),
-          xfer: checked
-      };
+  assign last_bad = par_bad(8'(checked.last), checked.last_par);
+  assign pin_bad = (|data_bad) || (|strb_bad) || last_bad;
+  assign checked_slot = '{bad: pin_bad, last_bad: last_bad, xfer: checked};
 
   // SLICE
   ckb_fifo #(
