@@ -507,8 +507,9 @@ async def no_merge_into_a_final_attempt(dut):
     await env.finish()
 
 
+@cocotb.parametrize(mode=["per-ID", "per-port strict"])
 @cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
-async def cpus_store_into_lines_being_merged(dut):
+async def cpus_store_into_lines_being_merged(dut, mode):
     """Four IDs write bytes 0 to 55 of their lines in small pieces while three CPUs store into bytes 56 to 58.
 
     Counts the snoop answers of both kinds and the merges, and checks every DMA byte, each CPU's last
@@ -516,6 +517,8 @@ async def cpus_store_into_lines_being_merged(dut):
     """
     env = X1Env(dut, seed=607, round_trip=60, backpressure=0.2, gaps=0.2, home_options=dict(jitter=40))
     await env.start()
+    if mode == "per-port strict":
+        await env.set_dmode(bm.DMODE_PER_PORT)
     flits = FlitLog(env.fabric)
     cpus = [env.add_cpu(agent) for agent in (1, 2, 3)]
     rng = random.Random(607)
@@ -550,8 +553,8 @@ async def cpus_store_into_lines_being_merged(dut):
     watched_lines = set(every_line)
     answered = [msg.pending for _, msg in flits.messages("srsp", OP_SNP_RSP) if msg.line in watched_lines]
     _, merged = merge_counts(write_line_groups(env), watched_lines)
-    dut._log.info("%d writes, %d CPU stores, snoops answered %d PENDING and %d RETURNED, %d merges",
-                  len(env.writes), len(stores), sum(answered), len(answered) - sum(answered), merged)
+    dut._log.info("%s: %d writes, %d CPU stores, snoops answered %d PENDING and %d RETURNED, %d merges",
+                  mode, len(env.writes), len(stores), sum(answered), len(answered) - sum(answered), merged)
     if not answered.count(False) or not answered.count(True) or merged < 50:
         env.error("situation not reached: RETURNED and PENDING answers and 50 merges wanted")
     for (number, line), value in stores.items():
@@ -563,7 +566,7 @@ async def cpus_store_into_lines_being_merged(dut):
 
 
 # A PARITY FAULT BEHIND A MERGED LINE, THEN A FLAG
-PARITY_CASES = ["later beat", "later beat, grant held", "the merged beat"]
+PARITY_CASES = ["later beat", "later beat, grant held", "the merged beat", "later beat, then line 0 again"]
 
 
 @cocotb.parametrize(case=PARITY_CASES)
@@ -572,9 +575,11 @@ async def w_parity_behind_a_merged_line_then_flag(dut, case):
     """The newer burst's first line merges into the older burst's tracker; a W parity error follows.
 
     The newer burst writes the upper half of line 0, all of line 1 and half of line 2. The parity
-    error hits beat 2 (line 1), or beat 0 (the merged half) in the last case. Lines older than the
-    faulty one are written, the rest of the burst and the flag behind it on the same ID never are,
-    and the older burst ends OKAY.
+    error hits beat 2 (line 1), or beat 0 (the merged half). Lines older than the faulty one are
+    written, the rest of the burst and the flag behind it on the same ID never are, and the older
+    burst ends OKAY. In the last case a third write of the ID goes to line 0 again while its tracker
+    still waits for the held grant. It is younger than the dropped line, so its bytes must never
+    reach the home, although the tracker of line 0 is still open.
     """
     env = X1Env(dut, seed=608 + PARITY_CASES.index(case), backpressure=0, gaps=0)
     await env.start()
@@ -582,13 +587,18 @@ async def w_parity_behind_a_merged_line_then_flag(dut, case):
     base = 0xD8_0000
     lines = [base + 64 * number for number in range(3)]
     flag_line = 0xD8_8000
-    if case == "later beat, grant held":
+    if case in ("later beat, grant held", "later beat, then line 0 again"):
         env.home.delay_next(OP_GRANT, lines[0], 200)
     bad_beat = 0 if case == "the merged beat" else 2
     older = env.write(awid=awid, addr=base, length=1)
     newer = env.write(awid=awid, addr=base + 32, length=4, w_par_beat=bad_beat)
+    again = chunk_write(env, awid, base + 8, 8) if case == "later beat, then line 0 again" else None
     flag = env.write(awid=awid, addr=flag_line, length=1, size=0, data=b"\x01")
     await env.wait_all()
+    if again is not None:
+        dut._log.info("%s: BRESP of the write behind the dropped line %s", case, again.bresp)
+        if env.home.read_line(lines[0])[8:16] != older.expect.lines[0].data[8:16]:
+            env.error(f"{case}: the write behind the dropped line reached line 0 at the home")
 
     records = [record for record in env.home.log if record.agent == 0 and record.line == lines[0]]
     masks = [f"{record.mask:#x} {record.status}" for record in records]
