@@ -709,6 +709,62 @@ async def window_change_in_a_merge_stream(dut):
     await env.finish()
 
 
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def merge_through_aliased_windows(dut):
+    """Windows 0 and 1 map two pages onto one, so different AXI lines meet on one fabric line.
+
+    One ID alternating between the two aliases must merge, because the tracker holds the fabric
+    line. Two IDs on the two aliases must never have two trackers on one line at once, which the
+    home model reports as a second get-ownership of the line.
+    """
+    env = X1Env(dut, seed=613, round_trip=60, backpressure=0.1, gaps=0.1)
+    await env.start()
+    await env.set_window(0, bm.Window(en=True, size_log2=12, base=0xF00, target=0xF20), apply=False)
+    await env.set_window(1, bm.Window(en=True, size_log2=12, base=0xF10, target=0xF20), apply=False)
+    await env.set_window(2, bm.Window(en=True, size_log2=40, base=0, target=0), apply=False)
+    await env.apply()
+    aliases = (0xF0_0000, 0xF1_0000)
+
+    # One ID, quarters alternating between the aliases
+    for number in range(24):
+        for quarter in range(4):
+            chunk_write(env, 1, aliases[quarter % 2] + 64 * number + 16 * quarter, 16)
+    await env.wait_all(timeout_cycles=40000)
+    one_id = {0xF2_0000 + 64 * number for number in range(24)}
+    write_lines, merged = merge_counts(write_line_groups(env), one_id)
+    dut._log.info("one ID over two aliases: 96 writes, %d write-lines, %d merges", write_lines, merged)
+    if merged < 48:
+        env.error(f"one ID over two aliases of a line: only {merged} merges in {write_lines} write-lines")
+
+    # Two IDs, one on each alias of the same lines
+    for number in range(24):
+        for quarter in range(4):
+            awid = 2 + quarter % 2
+            chunk_write(env, awid, aliases[quarter % 2] + 0x800 + 64 * number + 16 * quarter, 16)
+    await env.wait_all(timeout_cycles=40000)
+    two_ids = {0xF2_0800 + 64 * number for number in range(24)}
+    groups = write_line_groups(env)
+    mixed = [group for group in groups.values() if group[0].line in two_ids
+             and len({piece.burst.awid for piece in group}) > 1]
+    write_lines, merged = merge_counts(groups, two_ids)
+    dut._log.info("two IDs over two aliases: 96 writes, %d write-lines, %d merges, %d write-lines with two IDs",
+                  write_lines, merged, len(mixed))
+    if mixed:
+        env.error(f"{len(mixed)} write-lines hold the bytes of two per-ID domains")
+    for line in sorted(two_ids):
+        home = env.home.read_line(line)
+        for handle in env.writes:
+            for piece in handle.expect.lines:
+                if piece.line != line:
+                    continue
+                bad = [offset for offset in range(64)
+                       if (piece.mask >> offset) & 1 and home[offset] != piece.data[offset]]
+                if bad:
+                    env.error(f"line {line:#x} differs at bytes {bad[:8]} from the write of ID {handle.expect.awid}")
+    env.check_memory()
+    await env.finish()
+
+
 # B RESPONSES OF MERGED BURSTS
 @cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
 async def b_of_bursts_merged_into_one_write_line(dut):
