@@ -115,6 +115,8 @@ These tests have CPU caches on the DMA's lines:
 - ``test_x4_corner`` steal_behind_older_write, retry_bound_under_repeated_steals and
   reset_with_snoops_outstanding
 - ``test_x4_safety`` flush_with_writes_in_flight_and_snoops and random_resets
+- ``test_x1_merge`` snoop_gives_up_a_tail_being_merged_into, no_merge_after_pending,
+  no_merge_into_a_final_attempt and cpus_store_into_lines_being_merged
 
 The checkers have one known weakness. A line that was never written is counted as written when a
 later line of its domain, merged into the same write-line, covers all of its bytes, because the
@@ -169,7 +171,7 @@ names are given without their ``test_`` prefix, and the unit benches by their fo
      - wr perport, relaxed, chain
    * - parallel ownership, same-line wait and merge into the tail tracker (Write engine behaviour
        seen at the fabric)
-     - ``x1_write``, ``x1_review`` merged_burst_b_before_next_burst_w, ``x1_perf``
+     - ``x1_merge``, ``x1_write``, ``x1_review`` merged_burst_b_before_next_burst_w, ``x1_perf``
      - ``x4_coherent`` same_lines_from_every_port, ``x4_perf``
      - wr merge, slots, stress
    * - B response value and per-ID order, B held stable while BREADY is low
@@ -266,9 +268,10 @@ The specification lists the outcome wherever two requests can meet on one addres
    * - two writes of one ordered domain
      - the checkers in every test, ``x4_coherent``
    * - two writes of different domains, or relaxed, to one line
-     - ``x4_coherent`` same_lines_from_every_port, with each write's bytes matched whole
+     - ``x4_coherent`` same_lines_from_every_port, with each write's bytes matched whole,
+       ``x1_merge`` merges_by_domain_mode and merge_through_aliased_windows
    * - two writes of one domain to one line, back to back
-     - ``x1_write`` partial_narrow_unaligned_writes, ``x1_review``
+     - ``x1_merge``, ``x1_write`` partial_narrow_unaligned_writes, ``x1_review``
        merged_burst_b_before_next_burst_w, ``x4_coherent`` same_lines_from_every_port
    * - a write and a read to one address in flight together
      - ``x1_read`` read_after_write and reads_race_writes
@@ -296,7 +299,8 @@ Corner cases of the requirements
      - One-port
      - Four-port
    * - a snoop that steals a line held behind an older write
-     - ``x1_fabric`` steal_behind_older_write, retry_bound_under_repeated_steals
+     - ``x1_fabric`` steal_behind_older_write, retry_bound_under_repeated_steals, ``x1_merge``
+       snoop_gives_up_a_tail_being_merged_into
      - ``x4_corner`` steal_behind_older_write (per-ID and per-port strict),
        retry_bound_under_repeated_steals
    * - a burst crossing a line boundary with zero strobes
@@ -304,7 +308,8 @@ Corner cases of the requirements
      - ``x4_corner`` zero_strobes_across_a_line_boundary (INCR, narrow, unaligned and WRAP, every
        port)
    * - a parity error on a later beat after earlier lines have committed
-     - ``x1_errors`` w_parity_after_committed_lines, w_parity_after_earlier_lines_are_visible
+     - ``x1_errors`` w_parity_after_committed_lines, w_parity_after_earlier_lines_are_visible,
+       ``x1_merge`` w_parity_behind_a_merged_line_then_flag
      - ``x4_corner`` w_parity_after_committed_lines (data, strobe and WLAST parity, each domain
        mode), w_parity_after_earlier_lines_are_visible
    * - a reconfiguration request arriving during a flush
@@ -341,6 +346,9 @@ that its collision was reached before it checks the outcome.
      - every parity bit at the AXI pins and every bit of the SNP, RSP and DAT in flits, each
        reported within 16 cycles, and the rate of 32-byte and unaligned write streams through the
        merge
+   * - ``x1_merge``
+     - the rate of merged 32-byte and 2-byte-offset streams against a floor, and the same-line merge
+       under stress (below)
    * - ``x1_points``
      - every bit of injection points 0 to 12
    * - ``x1_rdflush``
@@ -448,6 +456,90 @@ A WLAST on any beat but the last, or a last beat without WLAST, is reported as `
 write-ack. The safety unit testbench makes such a B arrive early and expects the report, and
 heavy_same_line_merging runs over a hundred merges with the watchdog silent.
 
+Same-line merge
+---------------
+
+``test_x1_merge`` drives the merge from the pins and counts merges from the home's write-line log.
+The write checkers match each write-line to the group of pieces it carries, so a write-line that
+holds pieces of several bursts counts one merge per burst after the first. Every test checks that
+its situation was reached before it checks the outcome, and every test runs the end checks above.
+
+The specification asks that unaligned and narrow streams on one ID stay near full rate. We read that
+as at least 90% of the W beats that the stream offers per cycle, the same fraction as the full-line
+target. The streams run on one ID in per-ID mode with a 60-cycle round trip and credit loop and no
+backpressure, and the first quarter of the W beats is left out as the start-up transient. Both
+tests fail today and are listed in ``dv/known_failures.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 25 25
+
+   * - Stream (``make test``, ``x1_merge``)
+     - Floor
+     - W beats per cycle
+     - Bytes per cycle, of 32
+   * - 600 writes of 32 bytes to consecutive addresses (merge_rate_32_byte_writes)
+     - 0.90
+     - 0.251
+     - 0.251
+   * - 300 bursts of 64 bytes at a 2-byte offset, three beats each (merge_rate_offset_bursts)
+     - 0.90
+     - 0.378
+     - 0.253
+
+A burst holds its write burst slot from its first line to its B handshake, about 130 cycles at
+these latencies, so the 96 slots carry about 0.74 single-beat bursts per cycle. The 32-byte stream
+therefore cannot reach the floor while every burst keeps its own slot that long. The test logs the
+mean time from AW to B, 190 cycles in today's run, which is an upper bound of the slot's hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - What it checks
+   * - interleaved_partial_streams
+     - 16 IDs walk their own pages in pieces of 8 to 40 bytes, interleaved at random, so most merges
+       go into a tail whose line was not written last (at least 100 such merges)
+   * - narrow_and_fixed_beats_merge
+     - narrow INCR, WRAP and FIXED bursts with random strobes, several to each line on one ID
+   * - merges_by_domain_mode
+     - four IDs write the quarters of each line. They merge across IDs in per-port strict mode,
+       never across IDs in per-ID mode, and never in relaxed mode, where every write leaves as its
+       own write-line with ``ordered`` clear
+   * - merge_through_aliased_windows
+     - two windows map two pages onto one. One ID on both aliases merges, and two IDs on the two
+       aliases never share a write-line or hold two trackers on one line
+   * - snoop_gives_up_a_tail_being_merged_into
+     - an owned tail behind a held head answers RETURNED, requests the line again, and keeps every
+       merge made before and after the give-up in one write-line
+   * - no_merge_after_pending
+     - a head whose get-ownership is outstanding, or that owns its line while DAT out has no
+       credit, answers PENDING. No write whose W beats come after the answer may merge into it
+   * - no_merge_into_a_final_attempt
+     - with ``RETRY_MAX`` 1, no write whose W beats come after the tail's final get-ownership may
+       merge into it
+   * - cpus_store_into_lines_being_merged
+     - three CPUs store into the lines of four IDs' merge streams, in per-ID and per-port strict
+       mode. Both snoop answers must be seen, and every DMA byte and each CPU's last store must
+       land
+   * - w_parity_behind_a_merged_line_then_flag
+     - the newer burst's first line merges into the older burst's tracker, then a W parity error
+       drops a later line (or the merged half itself). The older burst ends OKAY, the merged bytes
+       before the fault are written, and neither the dropped lines, a later write to the merged
+       line nor the flag behind them ever reach the home
+   * - flush_in_a_merge_stream, window_change_in_a_merge_stream
+     - a flush and a window change land in a merge stream of two IDs. The flush must end within
+       4,000 cycles and the apply within 2,000, and the stream after each must merge and land whole
+   * - b_of_bursts_merged_into_one_write_line
+     - four bursts merged into one write-line. With OKAY every B follows that write-line's
+       write-ack at the pins, in AW order. With a write-ack error every burst ends SLVERR, the
+       domain is not marked failed and the home refuses the next write-line. With a grant error
+       every burst ends SLVERR, the domain is marked failed and the flag behind is never written
+
+no_merge_after_pending fails today when the head's get-ownership is outstanding. The two writes
+sent after the PENDING answer leave in the same write-line as the two before it.
+
 Not covered
 -----------
 
@@ -470,5 +562,8 @@ Not covered
   lowest-numbered port. Only point 10 is tested that way (``x4_rpar``
   one_flip_with_reads_on_every_port), and ``test_x4_inject`` uses one busy port at a time, so the
   tie at points 0 to 2 and 9 was not run at the top level.
+- The merge tests judge the end of a merge window from the pins. A tracker's final attempt is
+  taken to start at its final get-ownership, so a merge between its last give-up and that request
+  is not flagged. The merge tests run on the one-port variant only.
 - Layout, the equivalence check and gate-level simulation run outside CI. The README says what was
   run and on which state of the RTL.
