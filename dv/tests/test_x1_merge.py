@@ -616,6 +616,81 @@ async def w_parity_behind_a_merged_line_then_flag(dut, case):
     await env.finish()
 
 
+DROP_CASES = ["window miss", "AW address parity"]
+
+
+@cocotb.parametrize(case=DROP_CASES)
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def dropped_burst_between_merges_then_flag(dut, case):
+    """A burst that is not performed falls between two writes of one ID to a line whose tracker is still open.
+
+    The dropped burst takes no tracker, so the tail tracker of the domain is still the older write's
+    line when the younger write to that line arrives. The younger write and the flag behind it are
+    younger than the dropped entry, so they must never reach the home, while the older write is
+    written and ends OKAY.
+    """
+    env = X1Env(dut, seed=614 + DROP_CASES.index(case), backpressure=0, gaps=0)
+    await env.start()
+    awid = 11
+    line = 0xDA_0000
+    flag_line = 0xDA_8000
+    if case == "window miss":
+        await env.set_window(0, bm.Window(en=True, size_log2=32, base=0, target=0))
+    env.home.delay_next(OP_GRANT, line, 200)
+    older = chunk_write(env, awid, line, 16)
+    if case == "window miss":
+        dropped = env.write(awid=awid, addr=0x40_0000_0000 + 16, length=1, size=4)
+    else:
+        dropped = env.write(awid=awid, addr=line + 16, length=1, size=4, aw_addr_par=(1,))
+    younger = chunk_write(env, awid, line + 32, 16)
+    flag = env.write(awid=awid, addr=flag_line, length=1, size=0, data=b"\x01")
+    await env.wait_all()
+
+    records = [record for record in env.home.log if record.agent == 0 and record.line == line]
+    dut._log.info("%s: BRESP older %s, dropped %s, younger %s, flag %s; write-lines to the line: %s", case,
+                  older.bresp, dropped.bresp, younger.bresp, flag.bresp,
+                  [f"{record.mask:#x} {record.status}" for record in records])
+    if len(records) != 1 or records[0].mask != older.expect.lines[0].mask:
+        env.error(f"{case}: write-lines to {line:#x} are {[hex(record.mask) for record in records]}, "
+                  f"the older write's mask {older.expect.lines[0].mask:#x} alone expected")
+    never_applied(env, {flag_line}, case)
+    env.check_memory()
+    await env.finish()
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def zero_strobe_pieces_in_a_merge_stream(dut):
+    """A merge stream on one ID in which some beats and whole line pieces carry no strobe.
+
+    Empty pieces are resolved without fabric traffic and must neither break the merge nor write
+    their line.
+    """
+    env = X1Env(dut, seed=616, round_trip=60, backpressure=0.1, gaps=0.1)
+    await env.start()
+    rng = random.Random(616)
+    base = 0xDC_0000
+    for number in range(300):
+        addr = base + 32 * (number % 120)
+        if rng.random() < 0.3:
+            env.write(awid=12, addr=addr, length=3, strobes=[rng.choice((0, FULL)), 0, rng.choice((0, FULL))])
+        else:
+            env.write(awid=12, addr=addr, length=1, strobes=[rng.choice((0, FULL, FULL, 0xFFFF0000))])
+    await env.wait_all(timeout_cycles=40000)
+
+    write_lines, merged = merge_counts(write_line_groups(env))
+    empty = sum(handle.expect.null_pieces for handle in env.writes)
+    on_pins = sum(1 for record in env.home.log if record.agent == 0)
+    dut._log.info("%d writes with %d empty pieces, %d write-lines, %d merges between bursts", len(env.writes),
+                  empty, on_pins, merged)
+    if empty < 50 or merged < 50:
+        env.error(f"situation not reached: {empty} empty pieces and {merged} merges, 50 of each wanted")
+    for record in env.home.log:
+        if record.agent == 0 and record.mask == 0:
+            env.error(f"write-line to {record.line:#x} with an empty mask")
+    env.check_memory()
+    await env.finish()
+
+
 # FLUSH AND WINDOW CHANGE IN A MERGE STREAM
 def merge_stream(env, base, count, ids=(0, 1)):
     """32-byte writes on the first ID and 16-byte writes on the second, walking their own pages."""
