@@ -199,6 +199,37 @@ async def interleaved_partial_streams(dut):
     await env.finish()
 
 
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def merge_soak_with_racing_reads(dut):
+    """Eight IDs write short pieces into their own pages while reads of the same lines race them.
+
+    Each read beat must show one whole state that its line held at the home since the AR, so the
+    bytes of a merged write-line appear together or not at all.
+    """
+    env = X1Env(dut, seed=617, round_trip=60, home_options=dict(jitter=20))
+    await env.start()
+    rng = random.Random(617)
+    pages = {awid: 0xDE_0000 + 0x1000 * awid for awid in range(8)}
+    for _ in range(400):
+        awid = rng.randrange(8)
+        line = pages[awid] + 64 * rng.randrange(8)
+        for _ in range(rng.randint(1, 3)):
+            offset = 8 * rng.randrange(8)
+            chunk_write(env, awid, line + offset, min(rng.choice((8, 16, 24)), 64 - offset))
+        if rng.random() < 0.3:
+            target = pages[rng.randrange(8)] + 64 * rng.randrange(8)
+            env.read(arid=8 + rng.randrange(8), addr=target, length=2, racy=True)
+    await env.wait_all(timeout_cycles=60000)
+
+    write_lines, merged = merge_counts(write_line_groups(env))
+    dut._log.info("%d writes, %d reads, %d write-lines, %d merges between bursts", len(env.writes),
+                  len(env.reads), write_lines, merged)
+    if merged < 100:
+        env.error(f"situation not reached: only {merged} merges between bursts")
+    env.check_memory()
+    await env.finish()
+
+
 # NARROW AND FIXED BEATS
 @cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
 async def narrow_and_fixed_beats_merge(dut):
@@ -843,13 +874,13 @@ async def merge_through_aliased_windows(dut):
 # B RESPONSES OF MERGED BURSTS
 @cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
 async def b_of_bursts_merged_into_one_write_line(dut):
-    """Four 16-byte writes merge into one write-line, which the home acknowledges OKAY, with error, or
-    whose grant carries an error.
+    """Four 16-byte writes merge into one line, which the home acknowledges OKAY or with error, whose
+    grant carries an error, or whose write buffer row is read with a parity error.
 
     OKAY: every B follows the write-ack of that write-line, in AW order. Write-ack error: every merged
     burst ends SLVERR, the domain is not marked failed, and the home refuses the next write-line.
-    Grant error: every merged burst ends SLVERR, the domain is marked failed and a flag behind ends
-    SLVERR without being written.
+    Grant error and write buffer parity: every merged burst ends SLVERR, the domain is marked failed
+    and a flag behind ends SLVERR without being written.
     """
     env = X1Env(dut, seed=611, backpressure=0, gaps=0)
     await env.start()
@@ -917,8 +948,28 @@ async def b_of_bursts_merged_into_one_write_line(dut):
     if len(grants) != 1:
         env.error(f"situation not reached: {len(grants)} grants for the merged line, one wanted")
     never_applied(env, {line, 0xE8_8000}, "grant error")
-    dut._log.info("BRESP OKAY case %s, write-ack error %s and %s behind, grant error %s and flag %s",
-                  [h.bresp for h in okay], [h.bresp for h in refused], behind.bresp, [h.bresp for h in failed],
-                  flag.bresp)
+
+    # Write buffer parity: the armed flip hits the merged line's row as it commits
+    line = 0xE8_3000
+    env.home.delay_next(OP_GRANT, line, 100)
+    poisoned = quarters(13, line)
+    await ClockCycles(dut.clk, 40)
+    await env.reg_write(bm.REG_INJ_CTRL, (1 << 31) | (5 << 8) | 11)
+    for handle in poisoned:
+        handle.expect.resp = {bm.SLVERR}
+        handle.expect.lines = []
+    env.model.failed.add(13)
+    env.expect_fault(bm.FC_WBUF_PAR)
+    await watched(env, lambda: flits.messages("req", OP_RELEASE, line), 1000, "the release of the poisoned line")
+    buffer_flag = env.write(awid=13, addr=0xE8_8040, length=1, size=0, data=b"\x01")
+    await env.wait_all()
+    requests = flits.messages("req", OP_GET_OWN, line)
+    if len(requests) != 1:
+        env.error(f"situation not reached: {len(requests)} get-ownerships for the poisoned line, one wanted")
+    never_applied(env, {line, 0xE8_8040}, "write buffer parity")
+    dut._log.info("BRESP OKAY case %s, write-ack error %s and %s behind, grant error %s and flag %s, write "
+                  "buffer parity %s and flag %s", [h.bresp for h in okay], [h.bresp for h in refused],
+                  behind.bresp, [h.bresp for h in failed], flag.bresp, [h.bresp for h in poisoned],
+                  buffer_flag.bresp)
     env.check_memory()
     await env.finish()
