@@ -70,10 +70,6 @@ def answers(flits, line):
     return [(cycle, msg.pending) for cycle, msg in flits.messages("srsp", OP_SNP_RSP, line)]
 
 
-def applied_lines(env):
-    return {record.line for record in env.home.log if record.agent == 0 and record.status == "applied"}
-
-
 def never_applied(env, lines, what):
     for record in env.home.log:
         if record.agent == 0 and record.line in lines and record.status == "applied":
