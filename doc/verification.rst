@@ -464,9 +464,9 @@ The write checkers match each write-line to the group of pieces it carries, so a
 holds pieces of several bursts counts one merge per burst after the first. Every test checks that
 its situation was reached before it checks the outcome, and every test runs the end checks above.
 
-The specification asks that unaligned and narrow streams on one ID stay near full rate. We read that
-as at least 90% of the W beats that the stream offers per cycle, the same fraction as the full-line
-target. The streams run on one ID in per-ID mode with a 60-cycle round trip and credit loop and no
+Unaligned and narrow write streams on one ID should stay near full rate through the merge. We read
+that as at least 90% of the W beats that the stream offers per cycle, the same fraction as the
+full-line target. The streams run on one ID in per-ID mode with a 60-cycle round trip and credit loop and no
 backpressure, and the first quarter of the W beats is left out as the start-up transient. Both
 tests fail today and are listed in ``dv/known_failures.txt``.
 
@@ -490,7 +490,7 @@ tests fail today and are listed in ``dv/known_failures.txt``.
 A burst holds its write burst slot from its first line to its B handshake, about 130 cycles at
 these latencies, so the 96 slots carry about 0.74 single-beat bursts per cycle. The 32-byte stream
 therefore cannot reach the floor while every burst keeps its own slot that long. The test logs the
-mean time from AW to B, 190 cycles in today's run, which is an upper bound of the slot's hold.
+mean time from AW to B, 190 cycles on the current RTL, which is an upper bound of the slot's hold.
 
 .. list-table::
    :header-rows: 1
@@ -501,8 +501,14 @@ mean time from AW to B, 190 cycles in today's run, which is an upper bound of th
    * - interleaved_partial_streams
      - 16 IDs walk their own pages in pieces of 8 to 40 bytes, interleaved at random, so most merges
        go into a tail whose line was not written last (at least 100 such merges)
+   * - merge_soak_with_racing_reads
+     - eight IDs write short pieces into their own lines while reads race them. Every read beat
+       must show one whole state of its line, so a merged write-line appears at once or not at all
    * - narrow_and_fixed_beats_merge
      - narrow INCR, WRAP and FIXED bursts with random strobes, several to each line on one ID
+   * - zero_strobe_pieces_in_a_merge_stream
+     - a merge stream on one ID in which some beats and whole pieces carry no strobe. Empty pieces
+       must not break the merge, and no write-line may carry an empty mask
    * - merges_by_domain_mode
      - four IDs write the quarters of each line. They merge across IDs in per-port strict mode,
        never across IDs in per-ID mode, and never in relaxed mode, where every write leaves as its
@@ -528,6 +534,10 @@ mean time from AW to B, 190 cycles in today's run, which is an upper bound of th
        drops a later line (or the merged half itself). The older burst ends OKAY, the merged bytes
        before the fault are written, and neither the dropped lines, a later write to the merged
        line nor the flag behind them ever reach the home
+   * - dropped_burst_between_merges_then_flag
+     - a window miss, or an AW address parity error on the same line, falls between two writes of
+       one ID to a line whose tracker still waits for its grant. The younger write and the flag
+       behind it must never reach the home, and the older write must be written alone
    * - flush_in_a_merge_stream, window_change_in_a_merge_stream
      - a flush and a window change land in a merge stream of two IDs. The flush must end within
        4,000 cycles and the apply within 2,000, and the stream after each must merge and land whole
@@ -535,7 +545,8 @@ mean time from AW to B, 190 cycles in today's run, which is an upper bound of th
      - four bursts merged into one write-line. With OKAY every B follows that write-line's
        write-ack at the pins, in AW order. With a write-ack error every burst ends SLVERR, the
        domain is not marked failed and the home refuses the next write-line. With a grant error
-       every burst ends SLVERR, the domain is marked failed and the flag behind is never written
+       every burst ends SLVERR, the domain is marked failed and the flag behind is never written.
+       The same holds when the merged line's write buffer row is read with a parity error
 
 no_merge_after_pending fails today when the head's get-ownership is outstanding. The two writes
 sent after the PENDING answer leave in the same write-line as the two before it.
