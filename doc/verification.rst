@@ -522,6 +522,9 @@ mean time from AW to B, 190 cycles on the current RTL, which is an upper bound o
    * - no_merge_after_pending
      - a head whose get-ownership is outstanding, or that owns its line while DAT out has no
        credit, answers PENDING. No write whose W beats come after the answer may merge into it
+   * - pending_head_commits_under_a_merge_stream
+     - the same two heads, with 160 writes to the line behind the answer. The head's write-line
+       must leave within 16 cycles of its grant or of the DAT out credits' return
    * - no_merge_into_a_final_attempt
      - with ``RETRY_MAX`` 1, no write whose W beats come after the tail's final get-ownership may
        merge into it
@@ -549,7 +552,9 @@ mean time from AW to B, 190 cycles on the current RTL, which is an upper bound o
        The same holds when the merged line's write buffer row is read with a parity error
 
 no_merge_after_pending fails today when the head's get-ownership is outstanding. The two writes
-sent after the PENDING answer leave in the same write-line as the two before it.
+sent after the PENDING answer leave in the same write-line as the two before it. The head still
+commits within 11 cycles of its grant under a stream of such writes, so the merges do not hold the
+CPU's request at the home.
 
 Not covered
 -----------

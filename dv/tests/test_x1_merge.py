@@ -485,6 +485,64 @@ async def no_merge_after_pending(dut, case):
     await env.finish()
 
 
+@cocotb.parametrize(case=PENDING_CASES)
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def pending_head_commits_under_a_merge_stream(dut, case):
+    """A head that answered PENDING commits at once while one ID keeps writing its line back to back.
+
+    A snooped grant to the head, or the return of DAT out credits to an owned head, must be followed
+    by the head's write-line within 16 cycles, however many writes to the line follow, so the CPU
+    waiting at the home is served.
+    """
+    env = X1Env(dut, seed=618 + PENDING_CASES.index(case), backpressure=0, gaps=0)
+    await env.start()
+    flits = FlitLog(env.fabric)
+    cpu = env.add_cpu(6)
+    awid = 6
+    line = 0xD1_4000
+    if case == "owned head":
+        await spend_dat_out_credits(env)
+    else:
+        env.home.delay_next(OP_GRANT, line, 150)
+    env.write(awid=awid, addr=line, length=1, size=4)
+    if case == "owned head":
+        await watched(env, lambda: flits.messages("rsp", OP_GRANT, line), 500, "the head's grant")
+    else:
+        await watched(env, lambda: env.home.owner(line) == 0, 500, "the home granting the head")
+    cpu.write(line + 56, b"\x6c" * 8)
+    await watched(env, lambda: answers(flits, line), 500, "the snoop-response")
+
+    # Back-to-back writes to the line for the rest of the test
+    for number in range(160):
+        env.write(awid=awid, addr=line + 16 * (number % 3), length=1, size=4)
+    start = None
+    if case == "owned head":
+        await ClockCycles(dut.clk, 40)
+        env.fabric.link.withhold.clear()
+        start = env.fabric.now()
+    else:
+        await watched(env, lambda: flits.messages("rsp", OP_GRANT, line), 500, "the held grant")
+        start = flits.messages("rsp", OP_GRANT, line)[0][0]
+    await watched(env, lambda: flits.messages("req", OP_WR_LINE, line), 2000, "the head's write-line")
+    await env.wait_all(timeout_cycles=40000)
+    await cpus_idle(env, [cpu])
+    await drain_cpus(env, [cpu], [line])
+
+    answered = answers(flits, line)
+    write_lines = [cycle for cycle, _ in flits.messages("req", OP_WR_LINE, line)]
+    first = write_lines[0] if write_lines else None
+    dut._log.info("%s: answer %s, grant or credits back at %s, first write-line at %s, %d write-lines for %d "
+                  "writes", case, answered[:1], start, first, len(write_lines), len(env.writes))
+    if not answered or not answered[0][1]:
+        env.error(f"{case}: the head answered {answered[:1]}, PENDING expected")
+    if first is None or first - start > 16:
+        env.error(f"{case}: the PENDING head's write-line left at {first}, more than 16 cycles after {start}")
+    if env.home.read_line(line)[56:64] != b"\x6c" * 8:
+        env.error("the CPU's store to the line was lost")
+    env.check_memory()
+    await env.finish()
+
+
 @cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
 async def no_merge_into_a_final_attempt(dut):
     """With RETRY_MAX 1 a tail is given up once and then makes its final get-ownership as the head.
