@@ -4,7 +4,7 @@ from dataclasses import dataclass, field
 FIXED, INCR, WRAP = 0, 1, 2
 OKAY, EXOKAY, SLVERR, DECERR = 0, 1, 2, 3
 RESP_NAMES = {OKAY: "OKAY", EXOKAY: "EXOKAY", SLVERR: "SLVERR", DECERR: "DECERR"}
-BURST_NAMES = {FIXED: "FIXED", INCR: "INCR", WRAP: "WRAP"}
+BURST_NAMES = {FIXED: "FIXED", INCR: "INCR", WRAP: "WRAP", 3: "reserved"}
 
 # BRIDGE
 LINE_BYTES = 64
@@ -144,11 +144,26 @@ class Beat:
         return range(self.low, self.high + 1)
 
 
-def burst_beats(addr, length, size, burst, data_bytes):
-    """AXI beat addresses and active byte lanes; length is AxLEN + 1."""
+def shape_supported(addr, length, size, burst, data_bytes):
+    """False for the shapes the bridge answers SLVERR without performing them."""
     number_bytes = 1 << size
-    if number_bytes > data_bytes:
-        raise ValueError(f"size {size} wider than the {data_bytes}-byte bus")
+    if number_bytes > data_bytes or burst not in (FIXED, INCR, WRAP):
+        return False
+    if burst == WRAP:
+        return length in (2, 4, 8, 16) and addr % number_bytes == 0
+    return True
+
+
+def burst_beats(addr, length, size, burst, data_bytes):
+    """AXI beat addresses and active byte lanes; length is AxLEN + 1.
+
+    A shape the bridge does not perform has no AXI geometry, so each of its beats is given the
+    whole bus at the start address. Only the W beat count matters for such a burst.
+    """
+    number_bytes = 1 << size
+    if not shape_supported(addr, length, size, burst, data_bytes):
+        bus_addr = addr - addr % data_bytes
+        return [Beat(n, addr, 0, data_bytes - 1, bus_addr) for n in range(length)]
     aligned = addr - addr % number_bytes
     total = number_bytes * length
     wrap_low = addr - addr % total
@@ -241,6 +256,7 @@ class WriteExpect:
     null_pieces: int = 0
     resp: set = field(default_factory=set)  # allowed BRESP values, empty for no response
     faults: list = field(default_factory=list)  # fault codes the burst must raise
+    open_faults: list = field(default_factory=list)  # fault codes the burst may raise
     fatal: bool = False
     performed: bool = True
     note: str = ""
@@ -273,6 +289,7 @@ class ReadExpect:
     piece_ends: list = field(default_factory=list)  # beat index that ends each piece
     resp: set = field(default_factory=set)
     faults: list = field(default_factory=list)
+    open_faults: list = field(default_factory=list)
     fatal: bool = False
     performed: bool = True
     zero_data: bool = False
@@ -322,6 +339,7 @@ class BridgeModel:
         self.state = STATE_RUN
         self.forced_end = False
         self.wlast_broken = set()  # ports whose WLAST disagreed with LEN since reset
+        self.refused = set()  # ordered domains the home refuses under H11 until the link drops
 
     # Configuration
     def set_dmode(self, port, dmode):
@@ -379,8 +397,9 @@ class BridgeModel:
         config = self.active[port]
         expect = WriteExpect(port, awid, addr, length, size, burst, list(wdata), config.dmode,
                              self.domain(port, awid))
+        supported = shape_supported(addr, length, size, burst, self.data_bytes)
         expect.beats = burst_beats(addr, length, size, burst, self.data_bytes)
-        expect.pieces = split_pieces(expect.beats, burst)
+        expect.pieces = split_pieces(expect.beats, burst if supported else FIXED)
         for piece in expect.pieces:
             merge_piece(piece, expect.beats, wdata)
         expect.null_pieces = sum(1 for piece in expect.pieces if piece.mask == 0)
@@ -421,6 +440,8 @@ class BridgeModel:
             if translated is None:
                 expect.faults.append(FC_WIN_MISS)
             expect.note = "window miss" if translated is None else "AW parity"
+            if translated is None and not attr_error and not supported:
+                self._miss_with_shape(expect)
             self._drop(expect)
             self._wlast_flush(expect)
             return expect
@@ -430,6 +451,11 @@ class BridgeModel:
             expect.resp = {SLVERR}
             expect.note = "port dropped after a WLAST fault"
             self._drop(expect)
+            return expect
+
+        if not supported:
+            self._refuse_shape(expect)
+            self._wlast_flush(expect)
             return expect
 
         if expect.domain is not None and expect.domain in self.failed:
@@ -464,8 +490,30 @@ class BridgeModel:
             self._drop(expect)
         else:
             expect.resp = {OKAY}
+        if expect.lines and expect.domain in self.refused:
+            expect.resp = {SLVERR}
+            expect.faults.append(FC_WACK_ERR)
+            expect.note += f" domain {expect.domain} refused at the home"
+            expect.lines = []
         self._wlast_flush(expect)
         return expect
+
+    def _refuse_shape(self, expect):
+        expect.performed = False
+        expect.resp = {SLVERR}
+        expect.note = "shape not performed"
+        expect.lines = []
+        self._drop(expect)
+
+    @staticmethod
+    def _miss_with_shape(expect):
+        # Whether a window miss or the shape decides is not specified, so either answer is taken
+        # and the window-miss fault is neither required nor refused.
+        expect.resp = {SLVERR, DECERR}
+        if FC_WIN_MISS in expect.faults:
+            expect.faults.remove(FC_WIN_MISS)
+        expect.open_faults.append(FC_WIN_MISS)
+        expect.note = "window miss with a shape not performed"
 
     def _wlast_flush(self, expect):
         if FC_WLAST in expect.faults:
@@ -481,6 +529,21 @@ class BridgeModel:
         expect.faults.append(FC_WACK_ERR if written else FC_GRANT_ERR)
         if not written:
             self._drop(expect)
+
+    def write_ack_error(self, expect, line_index):
+        """The home acknowledged written line line_index of this burst with error status.
+
+        The line and the rest of the burst are not written, and an ordered domain is refused
+        from then on (H11).
+        """
+        expect.resp = {SLVERR}
+        expect.faults.append(FC_WACK_ERR)
+        expect.lines = expect.lines[:line_index]
+        if expect.domain is not None:
+            self.refused.add(expect.domain)
+
+    def link_down(self):
+        self.refused.clear()
 
     # Reads
     def read(self, port, arid, addr, length, size, burst, addr_par_bytes=(), ctl_par_bytes=()):
@@ -498,7 +561,9 @@ class BridgeModel:
 
         translated = config.translate(addr)
         attr_error = bool(addr_par_bytes) or bool(set(ctl_par_bytes) - FATAL_CTL_BYTES)
-        not_performed = self.state != STATE_RUN or translated is None or attr_error
+        supported = shape_supported(addr, length, size, burst, self.data_bytes)
+        not_performed = (self.state != STATE_RUN or translated is None or attr_error
+                         or not supported)
         for beat in beats:
             lanes = {}
             for lane in beat.lanes():
@@ -512,13 +577,18 @@ class BridgeModel:
             if self.state != STATE_RUN:
                 expect.resp = {SLVERR}
                 expect.note = "safe state" if self.state == STATE_SAFE else "flush"
+            elif translated is None and not attr_error and not supported:
+                self._miss_with_shape(expect)
             elif translated is None:
                 expect.resp = {DECERR}
                 expect.faults.append(FC_WIN_MISS)
                 expect.note = "window miss"
-            else:
+            elif attr_error:
                 expect.resp = {SLVERR}
                 expect.note = "AR parity"
+            else:
+                expect.resp = {SLVERR}
+                expect.note = "shape not performed"
             if attr_error:
                 expect.faults.append(FC_AR_ADDR_PAR)
             expect.piece_ends = [min(end, length) - 1

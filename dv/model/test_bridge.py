@@ -103,3 +103,67 @@ def test_wlast_checked_on_a_burst_not_performed():
     assert miss.resp == {bm.DECERR} and miss.faults == [bm.FC_WLAST, bm.FC_WIN_MISS]
     other = model.write(1, 1, 0x7000, 1, 4, bm.INCR, [(0, 0xFFFF)])
     assert other.resp == {bm.SLVERR} and other.note == "flush"
+
+
+def test_shapes_not_performed_are_slverr_without_fault():
+    shapes = (
+        dict(addr=0x7000, length=2, size=5, burst=bm.INCR),
+        dict(addr=0x7000, length=2, size=4, burst=3),
+        dict(addr=0x7000, length=3, size=4, burst=bm.WRAP),
+        dict(addr=0x7008, length=4, size=4, burst=bm.WRAP),
+    )
+    for number, shape in enumerate(shapes):
+        model = bm.BridgeModel(ports=4, data_bytes=16, id_bits=4)
+        assert not bm.shape_supported(data_bytes=16, **shape)
+        wdata = [(0, 0xFFFF)] * shape["length"]
+        write = model.write(1, number, wdata=wdata, **shape)
+        assert write.resp == {bm.SLVERR} and not write.faults and not write.lines
+        assert not write.performed and model.failed == {0x10 | number}
+        read = model.read(1, number, **shape)
+        assert read.resp == {bm.SLVERR} and not read.faults and read.zero_data
+        assert read.piece_ends == [shape["length"] - 1]
+        assert set(read.expected_lanes(0, None).values()) == {0}
+
+
+def test_shape_checks_rank_below_parity_and_the_safe_state():
+    model = bm.BridgeModel(ports=4, data_bytes=16, id_bits=4)
+    wide = dict(addr=0x7000, length=2, size=5, burst=bm.INCR)
+    parity = model.write(0, 1, wdata=[(0, 0xFFFF)] * 2, addr_par_bytes=(0,), **wide)
+    assert parity.resp == {bm.SLVERR} and parity.faults == [bm.FC_AW_ADDR_PAR]
+    fatal = model.read(0, 2, ctl_par_bytes=(bm.CTL_SHAPE,), **wide)
+    assert fatal.fatal and not fatal.answered
+    model.set_window(2, 0, bm.Window())
+    model.state = bm.STATE_RUN
+    model.apply()
+    miss = model.write(2, 1, wdata=[(0, 0xFFFF)] * 2, **wide)
+    assert miss.resp == {bm.SLVERR, bm.DECERR} and miss.open_faults == [bm.FC_WIN_MISS]
+    assert not miss.faults
+
+
+def test_write_ack_error_refuses_the_ordered_domain():
+    model = bm.BridgeModel(ports=4, data_bytes=16, id_bits=4)
+    full = [(0, 0xFFFF)] * 8
+    first = model.write(2, 5, 0x4000, 8, 4, bm.INCR, full)
+    model.write_ack_error(first, 1)
+    assert first.resp == {bm.SLVERR} and len(first.lines) == 1
+    assert model.refused == {0x25} and not model.failed
+    later = model.write(2, 5, 0x5000, 4, 4, bm.INCR, full[:4])
+    assert later.resp == {bm.SLVERR} and later.faults == [bm.FC_WACK_ERR] and not later.lines
+    empty = model.write(2, 5, 0x6000, 4, 4, bm.INCR, [(0, 0)] * 4)
+    assert empty.resp == {bm.OKAY}
+    assert model.write(2, 6, 0x5000, 4, 4, bm.INCR, full[:4]).resp == {bm.OKAY}
+    assert model.write(1, 5, 0x5000, 4, 4, bm.INCR, full[:4]).resp == {bm.OKAY}
+
+    # The home knows the number only: per-port strict on port 2 is domain 0x20
+    model.refused.add(0x20)
+    model.set_dmode(2, bm.DMODE_PER_PORT)
+    model.apply()
+    assert model.write(2, 9, 0x5000, 4, 4, bm.INCR, full[:4]).resp == {bm.SLVERR}
+    model.set_dmode(2, bm.DMODE_RELAXED)
+    model.apply()
+    relaxed = model.write(2, 5, 0x5000, 4, 4, bm.INCR, full[:4])
+    assert relaxed.resp == {bm.OKAY} and relaxed.domain is None
+    model.write_ack_error(relaxed, 0)
+    assert model.refused == {0x25, 0x20}
+    model.link_down()
+    assert not model.refused
