@@ -84,6 +84,8 @@ class PortSide:
         self.injections = {channel: deque() for channel in INJECTION_PINS}
         self.b_cycles = []
         self.r_beat_cycles = []
+        self.b_par_bad_cycles = []  # B handshakes with wrong header parity at the pins
+        self.r_par_bad_cycles = []  # R handshakes with wrong header or data parity at the pins
         self.w_first_cycle = None
         self.w_last_cycle = None
 
@@ -115,6 +117,10 @@ class X4Env(x1.X1Env):
         self.checkers = WriteCheckers(self.home, data_bytes=DATA_BYTES, ports=PORTS,
                                       translate=self.model.translate, **(checker_options or {}))
         self.cpus = []
+        self.line_versions = {}
+        self.home.on_write.append(self._on_home_write)
+        self.racy_reads = True  # reads with a data check may see writes that land after the AR
+        self.races_seen = 0
         self.ports = [PortSide(self, p) for p in range(PORTS)]
 
         logging.getLogger("cocotb.apb_host.s_apb").addFilter(x1._quiet_filter)
@@ -294,7 +300,8 @@ class X4Env(x1.X1Env):
     # STIMULUS
     def write(self, awid, addr, length=1, size=4, burst=bm.INCR, data=None, strobes=None,
               wdata=None, aw_addr_par=(), aw_ctl_par=(), w_par_beat=None, port=0,
-              wlast_beat=None):
+              wlast_beat=None, by_register=False):
+        """by_register: the parity errors named are made by an INJ_CTRL flip, not at the pins."""
         side = self.ports[port]
         if wdata is None:
             wdata = self.make_wdata(addr, length, size, burst, data, strobes)
@@ -307,14 +314,15 @@ class X4Env(x1.X1Env):
         handle.port = port
         x1._sample_write(expect)
 
-        if aw_addr_par or aw_ctl_par:
+        if (aw_addr_par or aw_ctl_par) and not by_register:
             self._inject_port(port, "aw", side.aw_queued, x1.parity_mask(aw_addr_par),
                               x1.parity_mask(aw_ctl_par))
         if w_par_beat is not None:
             handle.injected_w = first_w + w_par_beat
             value, strobe = wdata[w_par_beat]
             lanes = [lane for lane in range(DATA_BYTES) if (strobe >> lane) & 1] or [0]
-            self._inject_port(port, "w", handle.injected_w, 1 << self.rng.choice(lanes), 0, 0)
+            if not by_register:
+                self._inject_port(port, "w", handle.injected_w, 1 << self.rng.choice(lanes), 0, 0)
 
         aw = side.aw_source._transaction_obj()
         aw.awid = awid
@@ -342,14 +350,14 @@ class X4Env(x1.X1Env):
         return handle
 
     def read(self, arid, addr, length=1, size=4, burst=bm.INCR, ar_addr_par=(), ar_ctl_par=(),
-             check_data=True, port=0):
+             check_data=True, port=0, racy=None, by_register=False):
         side = self.ports[port]
         expect = self.model.read(port, arid, addr, length, size, burst, addr_par_bytes=ar_addr_par,
                                  ctl_par_bytes=ar_ctl_par)
-        handle = x1.ReadHandle(expect, check_data)
+        handle = x1.ReadHandle(expect, check_data, self.racy_reads if racy is None else racy)
         handle.port = port
         x1._sample_read(expect)
-        if ar_addr_par or ar_ctl_par:
+        if (ar_addr_par or ar_ctl_par) and not by_register:
             self._inject_port(port, "ar", side.ar_queued, x1.parity_mask(ar_addr_par),
                               x1.parity_mask(ar_ctl_par))
         ar = side.ar_source._transaction_obj()
@@ -435,6 +443,7 @@ class X4Env(x1.X1Env):
         for code in expect.faults:
             if code in (bm.FC_AW_ADDR_PAR, bm.FC_AW_CTL_PAR, bm.FC_WIN_MISS):
                 self.expect_fault(code, self.cycle)
+        self.allowed_faults |= set(expect.open_faults)
         if not expect.fatal:
             self.checkers.write(self.cycle, side.index, expect.awid, expect.addr,
                                 expect.length - 1, expect.size, expect.burst, expect.wdata,
@@ -460,12 +469,15 @@ class X4Env(x1.X1Env):
 
     def _on_b_port(self, side):
         side.b_cycles.append(self.cycle)
+        b_par_bad = self._bit(side.check["b_par_bad"], "b_par_bad")
+        if b_par_bad:
+            side.b_par_bad_cycles.append(self.cycle)
         if self.pins_only:
             return
         where = f"port {side.index}"
         bid = self._bit(side.pin["bid"], "bid")
         bresp = self._bit(side.pin["bresp"], "bresp")
-        if self._bit(side.check["b_par_bad"], "b_par_bad") and not self.allow_pin_parity:
+        if b_par_bad and not self.allow_pin_parity:
             self.error(f"B parity wrong on {where} (bid {bid}, bresp {bresp})")
         queue = side.b_expect.get(bid)
         if not queue:
@@ -499,14 +511,19 @@ class X4Env(x1.X1Env):
         for code in expect.faults:
             if code in (bm.FC_AR_ADDR_PAR, bm.FC_AR_CTL_PAR, bm.FC_WIN_MISS):
                 self.expect_fault(code, self.cycle)
+        self.allowed_faults |= set(expect.open_faults)
         if expect.performed:
             for line in expect.lines():
                 handle.snapshot[line] = bytes(self.home.read_line(line))
+                handle.first_version[line] = self._version_count(line)
         if not expect.answered:
             handle.done.set()
 
     def _on_r_port(self, side):
         side.r_beat_cycles.append(self.cycle)
+        if self._bit(side.check["r_cpar_bad"], "r_cpar_bad") or \
+                self._bit(side.check["r_dpar_bad"], "r_dpar_bad"):
+            side.r_par_bad_cycles.append(self.cycle)
         if self.pins_only:
             return
         rid = self._bit(side.pin["rid"], "rid")
@@ -538,7 +555,9 @@ class X4Env(x1.X1Env):
         bad_lanes = self._bit(side.check["r_dpar_bad"], "r_dpar_bad")
         if bad_lanes and not handle.bad_parity_ok and not self.allow_pin_parity:
             self.error(f"R data parity wrong on lanes {bad_lanes:#x} of {what}")
-        if rresp == bm.OKAY or expect.zero_data:
+        if rresp == bm.OKAY and handle.racy and handle.check_data:
+            self._check_racy_piece(handle, index, data, what)
+        elif rresp == bm.OKAY or expect.zero_data:
             if handle.check_data or expect.zero_data:
                 lanes = expect.expected_lanes(index, lambda line: handle.snapshot[line])
                 bad = [lane for lane, byte in lanes.items() if (data >> (8 * lane)) & 0xFF != byte]
@@ -551,6 +570,28 @@ class X4Env(x1.X1Env):
         if index == expect.length - 1:
             queue.popleft()
             handle.done.set()
+
+    def _check_racy_piece(self, handle, index, data, what):
+        """The rule of the one-port environment, per line piece: every beat of a piece must come
+        from one content that the home held from the AR on. Each piece has its own read-once, so
+        a WRAP or FIXED burst may see a line in two states."""
+        piece = sum(1 for end in handle.expect.piece_ends if end < index)
+        by_line = {}
+        for lane, addr in handle.expect.beats[index].lane_addrs.items():
+            by_line.setdefault(bm.line_of(addr), []).append((lane, addr % bm.LINE_BYTES))
+        for line, lanes in by_line.items():
+            versions = [handle.snapshot[line]]
+            versions += self.line_versions.get(line, [])[handle.first_version[line]:]
+            fits = {number for number, version in enumerate(versions)
+                    if all((data >> (8 * lane)) & 0xFF == version[offset] for lane, offset in lanes)}
+            key = (piece, line)
+            candidates = handle.candidates.get(key)
+            handle.candidates[key] = fits if candidates is None else candidates & fits
+            if not handle.candidates[key]:
+                self.error(f"RDATA of line {line:#x} matches no single content the home held "
+                           f"since the AR, {what}")
+            elif 0 not in handle.candidates[key] and index in handle.expect.piece_ends:
+                self.races_seen += 1
 
     # COMPLETION
     async def wait_all(self, timeout_cycles=25000, ports=None):
@@ -608,33 +649,5 @@ def set_w_fault(env, handle, kind):
     if position == 0:
         env._program_injection_port(handle.port, "w")
 
-
-# BURSTS OF A SHAPE THE BRIDGE DOES NOT PERFORM
-def reshape_last(env, handle, size=None, burst=None):
-    """Give the AW or AR of handle, still queued, another SIZE or BURST that the bridge does not
-    perform, and expect SLVERR without fabric traffic, written lines or fault."""
-    side = env.ports[handle.port]
-    is_read = hasattr(handle, "allowed_resp")
-    source = side.ar_source if is_read else side.aw_source
-    prefix = "ar" if is_read else "aw"
-    queued = []
-    while not source.queue.empty():
-        queued.append(source.queue.get_nowait())
-    if size is not None:
-        setattr(queued[-1], f"{prefix}size", size)
-    if burst is not None:
-        setattr(queued[-1], f"{prefix}burst", burst)
-    for item in queued:
-        source.queue.put_nowait(item)
-    expect = handle.expect
-    expect.performed = False
-    expect.resp = {bm.SLVERR}
-    expect.note += " (shape not performed)"
-    if is_read:
-        handle.allowed_resp = {bm.SLVERR}
-        expect.zero_data = True
-        expect.piece_ends = [expect.length - 1]
-    else:
-        expect.lines = []
 
 x1.watch_corners(X4Env)

@@ -1,7 +1,7 @@
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from dv.env.env_x4 import PORTS, X4Env, reshape_last
+from dv.env.env_x4 import PORTS, X4Env
 from dv.env.fabric import FlitLog
 from dv.model import bridge as bm
 from dv.model.flit import OP_GRANT
@@ -247,27 +247,27 @@ async def flow_limits_per_port(dut):
 @cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
 async def unsupported_shapes_on_every_port(dut):
     """A SIZE wider than the 128-bit bus, the reserved BURST code, a WRAP of three beats and an
-    unaligned WRAP are answered SLVERR without fabric traffic and without a fault."""
+    unaligned WRAP are answered SLVERR without fabric traffic and without a fault. Each is a
+    dropped entry, so its per-ID domain is failed."""
     env = X4Env(dut, seed=705)
     await env.start()
     flits = FlitLog(env.fabric)
     shapes = (
-        ("SIZE wider than the bus", dict(length=2, size=4), dict(size=5)),
-        ("reserved BURST", dict(length=2, size=4), dict(burst=3)),
-        ("WRAP of three beats", dict(length=3, size=4), dict(burst=bm.WRAP)),
-        ("unaligned WRAP", dict(length=4, size=4, offset=8), dict(burst=bm.WRAP)),
+        ("SIZE wider than the bus", dict(length=2, size=5)),
+        ("reserved BURST", dict(length=2, size=4, burst=3)),
+        ("WRAP of three beats", dict(length=3, size=4, burst=bm.WRAP)),
+        ("unaligned WRAP", dict(length=4, size=4, burst=bm.WRAP, offset=8)),
     )
     refused = []
     for port in range(PORTS):
-        for number, (name, shape, change) in enumerate(shapes):
+        for number, (name, shape) in enumerate(shapes):
             shape = dict(shape)
             addr = base_of(port) + 0x7_0000 + 0x1000 * number + shape.pop("offset", 0)
-            handle = env.write(awid=8 + number, addr=addr, port=port, **shape)
-            reshape_last(env, handle, **change)
-            refused.append((name, addr, handle))
-            handle = env.read(arid=8 + number, addr=addr, port=port, **shape)
-            reshape_last(env, handle, **change)
-            refused.append((name, addr, handle))
+            for handle in (env.write(awid=8 + number, addr=addr, port=port, **shape),
+                           env.read(arid=8 + number, addr=addr, port=port, **shape)):
+                if handle.expect.resp != {bm.SLVERR} or handle.expect.performed:
+                    env.error(f"the model performs {name}: {handle.expect.describe()}")
+                refused.append((name, addr, handle))
             # A good burst behind it on another ID
             env.write(awid=number, addr=addr + 0x800, length=BEATS_PER_LINE, port=port)
             env.read(arid=number, addr=addr + 0x800, length=BEATS_PER_LINE, port=port)
