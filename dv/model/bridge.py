@@ -533,13 +533,15 @@ class BridgeModel:
     def write_ack_error(self, expect, line_index):
         """The home acknowledged written line line_index of this burst with error status.
 
-        The line and the rest of the burst are not written, and an ordered domain is refused
-        from then on (H11).
+        The line is not written. In an ordered domain the rest of the burst is refused, and so
+        is every later line of the domain (H11). A relaxed line starts no refusal.
         """
         expect.resp = {SLVERR}
         expect.faults.append(FC_WACK_ERR)
-        expect.lines = expect.lines[:line_index]
-        if expect.domain is not None:
+        if expect.domain is None:
+            expect.lines = expect.lines[:line_index] + expect.lines[line_index + 1:]
+        else:
+            expect.lines = expect.lines[:line_index]
             self.refused.add(expect.domain)
 
     def link_down(self):

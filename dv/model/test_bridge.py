@@ -161,9 +161,9 @@ def test_write_ack_error_refuses_the_ordered_domain():
     assert model.write(2, 9, 0x5000, 4, 4, bm.INCR, full[:4]).resp == {bm.SLVERR}
     model.set_dmode(2, bm.DMODE_RELAXED)
     model.apply()
-    relaxed = model.write(2, 5, 0x5000, 4, 4, bm.INCR, full[:4])
+    relaxed = model.write(2, 5, 0x5000, 16, 4, bm.INCR, full * 2)
     assert relaxed.resp == {bm.OKAY} and relaxed.domain is None
     model.write_ack_error(relaxed, 0)
-    assert model.refused == {0x25, 0x20}
+    assert model.refused == {0x25, 0x20} and len(relaxed.lines) == 3
     model.link_down()
     assert not model.refused
