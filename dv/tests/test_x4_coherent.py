@@ -53,8 +53,7 @@ def dma_traffic(env, rng, shared, count, phase):
             env.write(awid=awid, strobes=random_strobes(env.rng, shape["length"]), port=port,
                       **shape)
         elif draw < 0.85:
-            env.read(arid=awid, addr=rng.choice(shared), length=BEATS_PER_LINE, check_data=False,
-                     port=port)
+            env.read(arid=awid, addr=rng.choice(shared), length=BEATS_PER_LINE, port=port)
         else:
             env.read(arid=awid, port=port,
                      **random_burst(env.rng, base_of(port) + 0x80_0000, 0x4000, max_length=8))
@@ -132,7 +131,8 @@ async def invariants_with_cpus_in_every_mode(dut):
         if env.home.read_line(line)[offset:offset + 8] != data:
             env.error(f"line {line:#x}: bytes of CPU {agent} lost at the home")
     summary = env.checkers.summary()
-    dut._log.info("write checkers: %s, home stats %s", summary, env.home.stats)
+    dut._log.info("write checkers: %s, home stats %s, %d read pieces saw a write land after their "
+                  "AR", summary, env.home.stats, env.races_seen)
     if summary["applied"] == 0:
         env.error("the write checkers matched no write-line")
     await env.finish()

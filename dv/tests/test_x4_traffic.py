@@ -98,3 +98,31 @@ async def mixed_random_traffic_on_every_port(dut):
             env.read(arid=rng.randrange(16), port=port,
                      **random_burst(rng, base + 0x10_0000, 0x4000))
     await settle(env)
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def reads_race_writes_on_every_port(dut):
+    """Every port writes and reads the same six lines. Order is free, but each read piece must
+    return one whole state of its line at the home, from the AR on."""
+    env = X4Env(dut, seed=115, backpressure=0.3)
+    await env.start()
+    rng = random.Random(115)
+    lines = [0x90_0000 + 64 * line for line in range(6)]
+    env.shared_lines = set(lines)
+    for _ in range(200):
+        port = rng.randrange(PORTS)
+        line = rng.choice(lines)
+        draw = rng.random()
+        if draw < 0.5:
+            env.write(awid=rng.randrange(8), addr=line + 8 * rng.randrange(4),
+                      length=rng.choice((1, 2)), size=rng.choice((3, 4)), port=port)
+        elif draw < 0.8:
+            env.read(arid=rng.randrange(8), addr=line, length=4, port=port)
+        else:
+            # Two pieces of one line, each with its own read-once
+            env.read(arid=rng.randrange(8), addr=line + 32, length=4, burst=bm.WRAP, port=port)
+    await env.wait_all()
+    dut._log.info("%d read pieces saw a write land after their AR", env.races_seen)
+    if env.races_seen == 0:
+        env.error("no read saw a write that landed after its AR, so no race was reached")
+    await env.finish()
