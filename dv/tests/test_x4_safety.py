@@ -5,6 +5,7 @@ from cocotb.triggers import ClockCycles
 
 from dv.env.env_x4 import DATA_BYTES, PORTS, X4Env, random_burst, random_strobes
 from dv.model import bridge as bm
+from dv.model.flit import OP_WR_ACK
 
 LIMIT_US = 800
 FULL = (1 << DATA_BYTES) - 1
@@ -186,5 +187,115 @@ async def flush_with_masters_stalled(dut):
     await env.resume()
     traffic(env, rng, 40, 0x20_0000)
     await env.wait_all()
+    env.check_memory()
+    await env.finish()
+
+
+# REFUSAL OF AN ORDERED DOMAIN AT THE HOME (H11)
+def write_lines(env, port, awid, offset, count):
+    addr = base_of(port) + 0x60_0000 + offset
+    handle = env.write(awid=awid, addr=addr, length=BEATS_PER_LINE * count, port=port)
+    if bm.FC_WACK_ERR in handle.expect.faults:
+        env.expect_fault(bm.FC_WACK_ERR)
+    handle.addresses = [addr + bm.LINE_BYTES * number for number in range(count)]
+    return handle
+
+
+def fail_line(env, handle, index):
+    """The home answers written line index of handle with error status."""
+    env.home.fail_next(OP_WR_ACK, handle.expect.lines[index].line)
+    env.model.write_ack_error(handle.expect, index)
+    handle.model_resp = set(handle.expect.resp)
+    env.expect_fault(bm.FC_WACK_ERR)
+
+
+def handled(env, handle):
+    return [record.status for record in env.home.log if record.line in handle.addresses]
+
+
+def check_outcome(env, handles, what):
+    """Bursts the model answers SLVERR must have every line refused, the others every line
+    applied with their bytes."""
+    for handle in handles:
+        status = "refused" if handle.expect.resp == {bm.SLVERR} else "applied"
+        seen = handled(env, handle)
+        if seen != [status] * len(handle.addresses):
+            env.error(f"{what}: port {handle.port} {handle.expect.describe()} handled as {seen} "
+                      f"at the home, {status} expected")
+
+
+def check_refusing(env, domains, what):
+    if env.home.refused_domains() != domains:
+        env.error(f"{what}: the home refuses domains {[hex(d) for d in env.home.refused_domains()]},"
+                  f" {[hex(d) for d in domains]} expected")
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def write_ack_error_refuses_one_domain(dut):
+    """A write-ack with error status on ports in per-ID, per-port strict and relaxed mode. The
+    home refuses the per-ID domain {port, ID} and the per-port domain {port, 0}, and nothing for
+    the relaxed port. Every other domain, relaxed line and read goes on, no domain is marked
+    failed, the refusal follows the domain number across a mode change and outlives a flush and
+    resume, and a reset ends it."""
+    env = X4Env(dut, seed=1901, backpressure=0, gaps=0)
+    await env.start()
+    modes = [bm.DMODE_PER_ID, bm.DMODE_PER_PORT, bm.DMODE_RELAXED, bm.DMODE_PER_PORT]
+    for port, mode in enumerate(modes):
+        await env.set_dmode(mode, apply=False, port=port)
+    await env.apply()
+
+    failing = []
+    for port, awid, index in ((0, 5, 2), (1, 2, 1), (2, 5, 2)):
+        handle = write_lines(env, port, awid, 0, 4)
+        fail_line(env, handle, index)
+        failing.append(handle)
+    later = [write_lines(env, port, awid, 0x1000 * (number + 1), 2)
+             for number, (port, awid) in enumerate(((0, 5), (0, 6), (0, 0), (1, 2), (1, 0),
+                                                    (1, 9), (2, 5), (3, 2), (3, 0)))]
+    reads = [env.read(arid=2, addr=base_of(port) + 0x70_0000, length=2 * BEATS_PER_LINE,
+                      port=port) for port in range(PORTS)]
+    await env.wait_all()
+    expected = {0: ["applied", "applied", "failed", "refused"],
+                1: ["applied", "failed", "refused", "refused"]}
+    for port, handle in zip((0, 1), failing):
+        if handled(env, handle) != expected[port]:
+            env.error(f"the failing burst of port {port} was handled as {handled(env, handle)}")
+    if sorted(handled(env, failing[2])) != ["applied", "applied", "applied", "failed"]:
+        env.error(f"the failing relaxed burst was handled as {handled(env, failing[2])}")
+    check_outcome(env, later, "first round")
+    if sorted(h.expect.resp == {bm.SLVERR} for h in later).count(True) != 4:
+        env.error("the model refused other than four bursts of the first round")
+    if any(set(read.rresp) != {bm.OKAY} for read in reads):
+        env.error("a read of a refused port was not OKAY")
+    check_refusing(env, [0x05, 0x10], "first round")
+
+    # The domain number decides: port 1 per-ID puts ID 0 into 0x10, port 0 per-port uses 0x00
+    await env.set_dmode(bm.DMODE_PER_ID, apply=False, port=1)
+    await env.set_dmode(bm.DMODE_PER_PORT, apply=False, port=0)
+    await env.apply()
+    changed = [write_lines(env, port, awid, 0x1_0000 + 0x1000 * number, 2)
+               for number, (port, awid) in enumerate(((1, 0), (1, 1), (0, 5), (0, 9)))]
+    await env.wait_all()
+    check_outcome(env, changed, "after the mode change")
+    if [h.expect.resp == {bm.SLVERR} for h in changed] != [True, False, False, False]:
+        env.error("the model does not carry the refusal of domain 0x10 to port 1 ID 0")
+
+    # A flush and resume keep the link up
+    await env.flush()
+    await env.wait_all()
+    await env.resume()
+    again = [write_lines(env, 1, 0, 0x2_0000, 1), write_lines(env, 0, 5, 0x2_1000, 1)]
+    await env.wait_all()
+    check_outcome(env, again, "after a flush and resume")
+    await env.check_failed_domains()
+
+    # The reset drops the link, so the refusal ends
+    await env.reset()
+    env.status_base = len(env.expected_faults)
+    check_refusing(env, [], "after the reset")
+    after = [write_lines(env, port, awid, 0x3_0000 + 0x1000 * number, 2)
+             for number, (port, awid) in enumerate(((0, 5), (1, 2), (1, 0)))]
+    await env.wait_all()
+    check_outcome(env, after, "after the reset")
     env.check_memory()
     await env.finish()
