@@ -116,6 +116,12 @@ These tests have CPU caches on the DMA's lines:
   reset_with_snoops_outstanding
 - ``test_x4_safety`` flush_with_writes_in_flight_and_snoops and random_resets
 
+Reads are checked against the home as well. A read with a data check must return, in each line
+piece, bytes of one state that the home held from the AR on, because each piece is one read-once
+and writes may land while it is in flight. The four-port environment applies this rule to every
+read with a data check, and the one-port environment to reads marked as racing writes. Other
+one-port reads must return the state at the AR.
+
 The checkers have one known weakness. A line that was never written is counted as written when a
 later line of its domain, merged into the same write-line, covers all of its bytes, because the
 bytes cannot tell the two cases apart.
@@ -150,9 +156,9 @@ names are given without their ``test_`` prefix, and the unit benches by their fo
      - ``x4_corner`` zero_strobes_across_a_line_boundary, ``x4_traffic``
        partial_and_narrow_writes_on_every_port
      - fe
-   * - unsupported burst shapes answered SLVERR without a fault
+   * - unsupported burst shapes answered SLVERR without a fault, the domain failed
      - none
-     - ``x4_ports`` unsupported_shapes_on_every_port
+     - ``x4_ports`` unsupported_shapes_on_every_port, with the bridge model's expectations
      - fe
    * - AW, W and AR flow limits
      - ``x1_stress`` flow_limits_stop_aw_and_ar, ``x1_review`` drain_with_one_byte_beats
@@ -180,13 +186,21 @@ names are given without their ``test_`` prefix, and the unit benches by their fo
      - ``x1_review``, ``x1_errors``
      - ``x4_config`` domain_numbers_per_port, ``x4_corner`` w_parity_after_committed_lines
      - wr drop
+   * - a domain refused at the home after a write-ack with error status (H11), in each mode, across
+       a mode change, a flush and a reset
+     - ``x1_corner`` write_ack_error_in_mid_burst_then_flag (per-ID), ``x1_fabric``
+       home_error_status, ``x1_h11`` per_port_strict_domain_refused and
+       relaxed_write_ack_error_refuses_nothing
+     - ``x4_safety`` write_ack_error_refuses_one_domain
+     - none
    * - read pieces, reorder buffer, R order per ID and interleave at piece boundaries (Read path)
      - ``x1_read``
      - ``x4_traffic`` reads_on_every_port
      - rd
    * - a read-once returns one whole state of the line
      - ``x1_read`` reads_race_writes, ``x1_fabric`` read_once_sees_a_dirty_cpu_line
-     - none
+     - ``x4_traffic`` reads_race_writes_on_every_port, ``x4_coherent``
+       invariants_with_cpus_in_every_mode
      - rd
    * - flit format, parity at egress and ingress, credits and class priority (Fabric messages)
      - fabric agent in every test, ``x1_fabric`` credit_starvation,
@@ -219,7 +233,7 @@ names are given without their ``test_`` prefix, and the unit benches by their fo
      - fab, rd, wr proto
    * - error injection through ``INJ_CTRL``
      - ``x1_inject``, ``x1_errors`` injection_register_flips_w
-     - ``x4_inject``
+     - ``x4_inject``, with several ports at points 0 to 2, 9 and 10 in one_flip_when_ports_tie
      - fe, fab
    * - shadow and active configuration, apply status (Reconfiguration)
      - ``x1_config``
@@ -271,7 +285,8 @@ The specification lists the outcome wherever two requests can meet on one addres
      - ``x1_write`` partial_narrow_unaligned_writes, ``x1_review``
        merged_burst_b_before_next_burst_w, ``x4_coherent`` same_lines_from_every_port
    * - a write and a read to one address in flight together
-     - ``x1_read`` read_after_write and reads_race_writes
+     - ``x1_read`` read_after_write and reads_race_writes, ``x4_traffic``
+       reads_race_writes_on_every_port
    * - a DMA write and a CPU write to one line
      - ``x1_stress`` cpus_contend_for_dma_lines, ``x1_fabric`` random_coherent_soak,
        ``x4_coherent``
@@ -456,19 +471,22 @@ Not covered
   timeouts, the watchdog and the credit pools are tested on the one-port top only. The four-port
   tests add what differs: the per-port front ends, domain numbers and caps, the port arbiter and
   injection per port.
-- The four-port environment does not check reads that race writes to the same line, and it reads
-  shared lines without a data check.
 - Bursts of an unsupported shape are tested at the top level of the four-port variant only. The
-  bridge model predicts OKAY for them, so the test sets their expectation itself.
-- Injection points 11 and 12 (the RAM read ports) have no pin transfer to count the 16 cycles
-  from. Their reports were seen, but the bound was not measured. Points 13 and 14 are covered by
-  ``x1_inject`` only.
+  specification does not say whether a window miss or the shape decides the answer to a burst that
+  has both, so the model then takes SLVERR or DECERR, and no test sends one. It does not give the
+  read data of such a burst either, and the model expects zero data with correct parity, as for the
+  other reads that are not performed.
+- Injection points 11 and 12 (the RAM read ports) have no pin transfer. ``x4_inject``
+  ram_read_faults_against_fabric_events counts their bound from the fabric event that must come
+  before the row read: the line's grant for a write buffer row, and the DAT in beat that filled a
+  reorder buffer row. Points 13 and 14 are covered by ``x1_inject`` only.
 - Every fatal parity flip of the sweeps is followed by a reset, so no flip was made outside the run
   state.
-- Rule H11 is tested on the one-port variant in per-ID mode only.
-- When several ports present a transfer at the armed point in the same cycle, the flip goes to the
-  lowest-numbered port. Only point 10 is tested that way (``x4_rpar``
-  one_flip_with_reads_on_every_port), and ``test_x4_inject`` uses one busy port at a time, so the
-  tie at points 0 to 2 and 9 was not run at the top level.
+- Every H11 refusal in the tests is started by a write-ack error that the home model injects. On
+  the four-port variant none is started by a DAT out parity error (H10).
+- ``x4_inject`` one_flip_when_ports_tie makes several ports present their transfer in one cycle at
+  the pins. At points 9 and 10 the transfers wait there for BREADY or RREADY when the flip is
+  armed, and the test fails (``dv/known_failures.txt``). A tie inside the bridge, where the
+  ports' transfers pass the point in one cycle, cannot be steered from the pins.
 - Layout, the equivalence check and gate-level simulation run outside CI. The README says what was
   run and on which state of the RTL.

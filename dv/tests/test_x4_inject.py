@@ -2,7 +2,9 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from dv.env.env_x4 import PORTS, X4Env
+from dv.env.fabric import FlitLog
 from dv.model import bridge as bm
+from dv.model.flit import OP_GRANT, OP_RELEASE, OP_WR_LINE
 
 INJECTED_BIT = 3
 BEATS_PER_LINE = 4
@@ -117,4 +119,282 @@ async def egress_injection_on_each_port(dut, point, port):
     for other in range(PORTS):
         env.write(awid=2, addr=base_of(other) + 0x21_0000, length=BEATS_PER_LINE, port=other)
         env.read(arid=2, addr=base_of(other) + 0x21_0000, length=BEATS_PER_LINE, port=other)
+    await env.finish()
+
+
+# SEVERAL PORTS AT THE ARMED POINT
+# Sets of ports that present their transfer in one cycle; the flip must land on the lowest.
+TIE_SETS = ((0, 1, 2, 3), (1, 2, 3), (2, 3), (1, 3))
+FC_B_EGR_PAR = 16
+FC_R_DATA_PAR = 18
+B_HEADER_PARITY_BIT = 6  # over the BID byte, so BID and BRESP stay intact at the pins
+R_HEADER_BITS = 9  # ID (4), response (2), last, header parity (2)
+R_DATA_BIT = R_HEADER_BITS + 12
+
+
+async def arm(env, point, bit):
+    await env.reg_write(bm.REG_INJ_CTRL, (1 << 31) | (bit << 8) | point)
+    return env.fabric.now()
+
+
+async def check_one_fault(env, code, armed, port, what):
+    """Exactly one report of code since the arm, and FAULT_FIRST names port."""
+    await ClockCycles(env.dut.clk, 20)
+    events = [cycle for cycle, seen in env.fault_events if seen == code and cycle >= armed]
+    if len(events) != 1:
+        env.error(f"{what}: fault {code} reported at cycles {events}, once expected")
+    first = await env.reg_read(bm.REG_FAULT_FIRST)
+    if first != (1 << 31) | (port << 8) | code:
+        env.error(f"{what}: FAULT_FIRST {first:#010x}, expected code {code} with index {port}")
+    state = await env.reg_read(bm.REG_STATE)
+    if (state >> 7) & 1:
+        env.error(f"{what}: the flip is still armed")
+    return events
+
+
+def same_cycle(env, cycles, what):
+    """The tie must be reached before the outcome means anything."""
+    if None in cycles.values() or len(set(cycles.values())) != 1:
+        env.error(f"{what}: the ports' transfers were not in one cycle {cycles}, so no tie")
+        return False
+    return True
+
+
+def pause(env, ports, channel, value):
+    for port in ports:
+        getattr(env.ports[port], f"{channel}_source").pause = value
+
+
+async def tie_aw(env, ports, base):
+    lowest = min(ports)
+    what = f"point 0, ports {ports}"
+    pause(env, ports, "aw", True)
+    pause(env, ports, "w", True)
+    handles = {port: env.write(awid=2, addr=base(port), length=BEATS_PER_LINE, port=port,
+                               aw_addr_par=(0,) if port == lowest else (), by_register=True)
+               for port in ports}
+    armed = await arm(env, 0, INJECTED_BIT)
+    pause(env, ports, "aw", False)
+    await env.fabric.wait_for(lambda: all(h.aw_cycle is not None for h in handles.values()), 500,
+                              "the AW handshakes")
+    same_cycle(env, {port: h.aw_cycle for port, h in handles.items()}, what)
+    pause(env, ports, "w", False)
+    await env.wait_all()
+    await check_one_fault(env, bm.FC_AW_ADDR_PAR, armed, lowest, what)
+
+
+async def tie_w(env, ports, base):
+    lowest = min(ports)
+    what = f"point 1, ports {ports}"
+    pause(env, ports, "w", True)
+    handles = {port: env.write(awid=2, addr=base(port), length=BEATS_PER_LINE, port=port,
+                               w_par_beat=0 if port == lowest else None, by_register=True)
+               for port in ports}
+    await env.fabric.wait_for(lambda: all(h.aw_cycle is not None for h in handles.values()), 500,
+                              "the AW handshakes")
+    for port in ports:
+        env.ports[port].w_first_cycle = None
+    armed = await arm(env, 1, INJECTED_BIT)
+    pause(env, ports, "w", False)
+    await env.wait_all()
+    same_cycle(env, {port: env.ports[port].w_first_cycle for port in ports}, what)
+    await check_one_fault(env, bm.FC_W_PAR, armed, lowest, what)
+
+
+async def tie_ar(env, ports, base):
+    lowest = min(ports)
+    what = f"point 2, ports {ports}"
+    pause(env, ports, "ar", True)
+    handles = {port: env.read(arid=2, addr=base(port), length=BEATS_PER_LINE, port=port,
+                              ar_addr_par=(0,) if port == lowest else (), by_register=True)
+               for port in ports}
+    armed = await arm(env, 2, INJECTED_BIT)
+    pause(env, ports, "ar", False)
+    await env.wait_all()
+    same_cycle(env, {port: h.ar_cycle for port, h in handles.items()}, what)
+    await check_one_fault(env, bm.FC_AR_ADDR_PAR, armed, lowest, what)
+
+
+async def hold_until_valid(env, ports, channel):
+    """Hold BREADY or RREADY of every port until each port in ports shows its valid, then
+    release them all in one cycle."""
+    pins = [env.ports[port].pin[f"{channel}valid"] for port in ports]
+    await env.fabric.wait_for(lambda: all(int(pin.value) == 1 for pin in pins), 3000,
+                              f"{channel.upper()}VALID on ports {ports}")
+
+
+def hold_all(env, channel, value):
+    for side in env.ports:
+        if channel == "b":
+            side.b_held = value
+        else:
+            side.r_held = value
+    env._set_pauses()
+
+
+async def tie_b(env, ports, base):
+    lowest = min(ports)
+    what = f"point 9, ports {ports}"
+    env.allow_pin_parity = True
+    hold_all(env, "b", True)
+    for port in ports:
+        env.write(awid=2, addr=base(port), length=BEATS_PER_LINE, port=port)
+    await hold_until_valid(env, ports, "b")
+    marks = {port: len(env.ports[port].b_cycles) for port in ports}
+    armed = await arm(env, 9, B_HEADER_PARITY_BIT)
+    hold_all(env, "b", False)
+    await env.wait_all()
+    same_cycle(env, {port: env.ports[port].b_cycles[marks[port]] for port in ports}, what)
+    flipped = {port: env.ports[port].b_par_bad_cycles for port in range(PORTS)
+               if env.ports[port].b_par_bad_cycles}
+    expected = {lowest: [env.ports[lowest].b_cycles[marks[lowest]]]}
+    if flipped != expected:
+        env.error(f"{what}: B handshakes with a wrong header parity {flipped}, {expected} expected")
+    await check_one_fault(env, FC_B_EGR_PAR, armed, lowest, what)
+    env.expect_fault(FC_B_EGR_PAR, expected[lowest][0])
+    if int(env.dut.fault_fatal_o.value) != 1:
+        env.error(f"{what}: fault_fatal_o is low after the B header fault")
+
+
+async def tie_r(env, ports, base):
+    lowest = min(ports)
+    what = f"point 10, ports {ports}"
+    hold_all(env, "r", True)
+    handles = {}
+    for port in ports:
+        handle = env.read(arid=2, addr=base(port), length=BEATS_PER_LINE, port=port)
+        handle.check_data = False
+        handle.bad_parity_ok = True
+        handles[port] = handle
+    await hold_until_valid(env, ports, "r")
+    marks = {port: len(env.ports[port].r_beat_cycles) for port in ports}
+    armed = await arm(env, 10, R_DATA_BIT)
+    hold_all(env, "r", False)
+    await env.wait_all()
+    same_cycle(env, {port: env.ports[port].r_beat_cycles[marks[port]] for port in ports}, what)
+    flipped = []
+    for port, handle in handles.items():
+        for index, data in enumerate(handle.rdata):
+            lanes = handle.expect.expected_lanes(index, lambda line: handle.snapshot[line])
+            diff = data ^ sum(byte << (8 * lane) for lane, byte in lanes.items())
+            if diff:
+                flipped.append((port, index, hex(diff)))
+    if flipped != [(lowest, 0, hex(1 << (R_DATA_BIT - R_HEADER_BITS)))]:
+        env.error(f"{what}: R beats changed (port, beat, bits) {flipped}, beat 0 of port "
+                  f"{lowest} expected")
+    await check_one_fault(env, FC_R_DATA_PAR, armed, lowest, what)
+    env.expect_fault(FC_R_DATA_PAR, env.ports[lowest].r_beat_cycles[marks[lowest]])
+
+
+TIES = {0: tie_aw, 1: tie_w, 2: tie_ar, 9: tie_b, 10: tie_r}
+
+
+@cocotb.parametrize(point=list(TIES))
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def one_flip_when_ports_tie(dut, point):
+    """A flip armed while several ports present a transfer at its point in one cycle changes the
+    transfer of the lowest-numbered port alone, and is reported once with that port as index."""
+    env = X4Env(dut, seed=620 + point, backpressure=0, gaps=0)
+    await env.start()
+    for number, ports in enumerate(TIE_SETS):
+        def base(port, number=number):
+            return base_of(port) + 0x40_0000 + 0x1000 * number
+        await TIES[point](env, ports, base)
+        if point == 9:
+            # The B header fault is fatal, so each set starts from a reset
+            await env.clear_fault_status()
+            await env.reset()
+            env.allow_pin_parity = False
+            continue
+        await env.clear_fault_status()
+        await env.check_failed_domains()
+    env.check_memory()
+    await env.finish()
+
+
+# RAM READ PORTS
+# A row read is not seen at the pins, but it lies between two fabric events. A write buffer row is
+# read for a commit, so after the line's grant and before the release that replaces its
+# write-line. A reorder buffer row is read after the DAT in beat that filled it and before its R
+# beat. A report within 16 cycles of the earlier event therefore meets the bound.
+WBUF_BITS = (5, 200, 256 + 3, 288 + 7)  # data, data, lane parity, mask
+ROB_BITS = (5, 200, 256 + 3, 256 + 30)  # data, data, data parity, data parity
+ROB_ROW_BYTES = 32
+
+
+def first_event(env, code, since):
+    return next((cycle for cycle, seen in env.fault_events if seen == code and cycle >= since), None)
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def ram_read_faults_against_fabric_events(dut):
+    """Points 11 and 12 on every port, with the report counted from the grant of the line whose
+    write buffer row was flipped, or from the DAT in beat of the flipped reorder buffer row."""
+    env = X4Env(dut, seed=640, backpressure=0, gaps=0)
+    await env.start()
+    flits = FlitLog(env.fabric)
+    spans = {11: [], 12: []}
+    for number, bit in enumerate(WBUF_BITS * 2):
+        port = number % PORTS
+        line = base_of(port) + 0x50_0000 + 0x1000 * number
+        what = f"write buffer bit {bit} on port {port}"
+        armed = await arm(env, 11, bit)
+        handle = env.write(awid=3, addr=line, length=BEATS_PER_LINE, port=port)
+        handle.expect.resp = {bm.SLVERR}
+        handle.model_resp = {bm.SLVERR}
+        handle.expect.lines = []
+        env.model.failed.add(handle.expect.domain)
+        await handle.wait()
+        await ClockCycles(dut.clk, 20)
+        grants = [cycle for cycle, _ in flits.messages("rsp", OP_GRANT, line) if cycle >= armed]
+        releases = [cycle for cycle, _ in flits.messages("req", OP_RELEASE, line) if cycle >= armed]
+        fault = first_event(env, bm.FC_WBUF_PAR, armed)
+        if flits.messages("req", OP_WR_LINE, line):
+            env.error(f"{what}: the line was written")
+        if len(grants) != 1 or len(releases) != 1 or fault is None:
+            env.error(f"{what}: grants {grants}, releases {releases}, report at {fault}")
+            continue
+        spans[11].append((fault - grants[0], releases[0] - fault))
+        env.expect_fault(bm.FC_WBUF_PAR, grants[0])
+        await env.clear_fault_status()
+        await env.check_failed_domains()
+
+    for number, bit in enumerate(ROB_BITS * 2):
+        port = number % PORTS
+        line = base_of(port) + 0x58_0000 + 0x1000 * number
+        what = f"reorder buffer bit {bit} on port {port}"
+        armed = await arm(env, 12, bit)
+        handle = env.read(arid=3, addr=line, length=BEATS_PER_LINE, port=port)
+        handle.allowed_resp = {bm.OKAY, bm.SLVERR}
+        handle.check_data = False
+        handle.bad_parity_ok = True
+        await handle.wait()
+        await ClockCycles(dut.clk, 20)
+        bad_beats = [index for index, resp in enumerate(handle.rresp) if resp == bm.SLVERR]
+        rows = {index * bm.LINE_BYTES // BEATS_PER_LINE // ROB_ROW_BYTES for index in bad_beats}
+        fault = first_event(env, bm.FC_ROB_PAR, armed)
+        if len(rows) != 1 or fault is None:
+            env.error(f"{what}: SLVERR beats {bad_beats}, report at {fault}")
+            continue
+        row = rows.pop()
+        fills = [cycle for cycle, channel, seen in flits.flits
+                 if channel == "dati" and cycle >= armed and seen[0].line == line and seen[1] == row]
+        if len(fills) != 1:
+            env.error(f"{what}: DAT in beats of row {row} at {fills}")
+            continue
+        spans[12].append((fault - fills[0], handle.r_cycles[bad_beats[0]] - fault))
+        env.expect_fault(bm.FC_ROB_PAR, fills[0])
+        await env.clear_fault_status()
+
+    for point, name, event in ((11, "write buffer", "grant"), (12, "reorder buffer", "DAT in beat")):
+        if spans[point]:
+            after = [span[0] for span in spans[point]]
+            ahead = [span[1] for span in spans[point]]
+            dut._log.info("point %d (%s): report %d to %d cycles after the %s, and the pin event "
+                          "that follows the row read %+d to %+d cycles from the report", point,
+                          name, min(after), max(after), event, min(ahead), max(ahead))
+            if max(after) > 16:
+                env.error(f"point {point}: a report came {max(after)} cycles after the {event}, "
+                          f"so the 16-cycle bound is not shown")
+    env.check_memory()
     await env.finish()
