@@ -460,7 +460,8 @@ class BridgeModel:
 
         if expect.domain is not None and expect.domain in self.failed:
             expect.performed = False
-            expect.resp = {SLVERR}
+            # Nothing of a burst without a strobe can become visible, so it keeps OKAY
+            expect.resp = {SLVERR} if any(piece.mask for piece in expect.pieces) else {OKAY}
             expect.note = f"domain {expect.domain} failed"
             self._wlast_flush(expect)
             return expect

@@ -54,6 +54,8 @@ def test_window_translation_and_miss():
     assert expect.resp == {bm.DECERR} and 5 in model.failed
     later = model.write(0, 5, 0x1000, 1, 5, bm.INCR, [(0, 0xFFFFFFFF)])
     assert later.resp == {bm.SLVERR} and not later.lines
+    empty = model.write(0, 5, 0x1000, 2, 5, bm.INCR, [(0, 0), (0, 0)])
+    assert empty.resp == {bm.OKAY} and not empty.lines
 
 
 def test_w_parity_keeps_earlier_lines():

@@ -276,6 +276,16 @@ async def unsupported_shapes_on_every_port(dut):
         requests = [msg for _, msg in flits.messages("req") if msg.line == addr - addr % 64]
         if requests:
             env.error(f"{name} at {addr:#x} sent {len(requests)} requests to the home")
+
+    # In a failed domain a burst with bytes is SLVERR, one without a strobe OKAY
+    for port in range(PORTS):
+        addr = base_of(port) + 0x7_8000
+        env.write(awid=8, addr=addr, length=BEATS_PER_LINE, port=port)
+        empty = env.write(awid=8, addr=addr + 0x100, length=BEATS_PER_LINE,
+                          strobes=[0] * BEATS_PER_LINE, port=port)
+        if empty.expect.resp != {bm.OKAY}:
+            env.error(f"the model answers {empty.expect.describe()}")
+    await env.wait_all()
     env.check_memory()
     await env.check_failed_domains()
     await env.finish()
