@@ -216,8 +216,7 @@ async def tie_ar(env, ports, base):
 
 
 async def hold_until_valid(env, ports, channel):
-    """Hold BREADY or RREADY of every port until each port in ports shows its valid, then
-    release them all in one cycle."""
+    """Wait until each port in ports shows BVALID or RVALID while its ready is held low."""
     pins = [env.ports[port].pin[f"{channel}valid"] for port in ports]
     await env.fabric.wait_for(lambda: all(int(pin.value) == 1 for pin in pins), 3000,
                               f"{channel.upper()}VALID on ports {ports}")
