@@ -24,10 +24,10 @@ monitor samples every handshake on every port and compares it with the bridge mo
    * - bridge model
      - ``dv/model/bridge.py``
      - expected BRESP and RRESP sets, line pieces, fault codes, domain numbers, failed domains,
-       windows, and the flush and safe states
+       domains refused under H11, windows, and the flush and safe states
    * - home node model
      - ``dv/model/home.py``
-     - full-map write-invalidate directory with rules H1 to H10, 16 agents, credit pools,
+     - full-map write-invalidate directory with rules H1 to H11, 16 agents, credit pools,
        round-trip jitter, and injected error status, delays and swapped write-acks
    * - CPU cache model
      - ``dv/model/cpu.py``
