@@ -1010,6 +1010,11 @@ present a transfer at the armed point in the same cycle, the flip acts on the tr
 lowest-numbered port and the other ports' transfers pass unchanged. The flip is disarmed for every
 port from the cycle after the fire, so exactly one transfer changes per arm.
 
+Points 9 and 10 lie where a B or an R beat enters the port's two-entry output buffer, because a
+transfer already shown on the pins must stay stable until its handshake. A B or R beat that waits in
+the buffer for BREADY or RREADY when the flip is armed has passed the point, so the flip acts on the
+next one that enters. With RREADY low, up to two beats of a read can be ahead of the flipped one.
+
 .. list-table::
    :header-rows: 1
 
