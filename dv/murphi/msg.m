@@ -1,15 +1,18 @@
 -- Message model of the write engine against the home node. Bridge, home and
 -- one CPU cache share two lines. Tracker 0 is older than tracker 1 in one
--- ordered domain, and each tracker carries one write. Left out: the read
--- engine and its read-once, error grants, parity faults, flush and parking,
--- and the CPU's own request and response channels, whose transfers are taken
--- atomically with the home step that serves them.
+-- ordered domain, and each tracker carries one write. The home may refuse a
+-- write-line for a data parity error (H10) and then refuses the rest of the
+-- domain until the link goes down (H11). Left out: the read engine and its
+-- read-once, error grants, parity faults inside the bridge, flush and
+-- parking, and the CPU's own request and response channels, whose transfers
+-- are taken atomically with the home step that serves them.
 
 const
   RETRY_MAX: 2;      -- give-ups before the final get-ownership at the head
   MERGES: 2;         -- extra same-line writes merged into the tail tracker
   CPU_WRITES: 2;     -- versions the CPU may create per line
   LINK_DROPS: 1;     -- link-down and bring-up events
+  PARITY_ERRORS: 1;  -- write-lines that arrive with a data parity error
   QUEUE: 2;
 
 type
@@ -44,12 +47,14 @@ type
     retries: retry_t;
   end;
 
+  bresp_t: enum { NO_B, B_OKAY, B_SLVERR };
+
   -- ghost bookkeeping per write
   score_t: record
     grants: grant_count_t;
     applied: boolean;
-    failed: boolean;
     late: boolean;     -- allocated after a link bring-up
+    b: bresp_t;
   end;
 
   -- channels
@@ -64,6 +69,11 @@ type
     kind: rel_kind_t;
     trk: trk_t;
     line: line_t;
+  end;
+
+  ack_msg_t: record
+    trk: trk_t;
+    err: boolean;
   end;
 
   srsp_t: enum { NO_RSP, RETURNED, PENDING };
@@ -93,13 +103,15 @@ var
   snp: array [line_t] of boolean;
   srsp: array [line_t] of srsp_t;
   grant: array [trk_t] of boolean;
-  ack: array [slot_t] of trk_t;
+  ack: array [slot_t] of ack_msg_t;
   ack_count: count_t;
 
   owner: array [line_t] of agent_t;
   sharer: array [line_t] of boolean;
   mem: array [line_t] of ver_t;
   busy: array [line_t] of busy_t;
+  refusing: boolean;                 -- H11 refusal of the domain
+  parity_errors: 0..PARITY_ERRORS;
 
   cst: array [line_t] of cstate_t;
   cval: array [line_t] of ver_t;
@@ -134,10 +146,11 @@ begin
        | trk[t].st = T_RELEASE;
 end;
 
-procedure clear_tracker(t: trk_t);
+procedure clear_tracker(t: trk_t; b: bresp_t);
 begin
   undefine trk[t];
   trk[t].st := T_DONE;
+  score[t].b := b;
 end;
 
 procedure push_rel(kind: rel_kind_t; t: trk_t);
@@ -225,8 +238,8 @@ begin
     trk[t].st := T_FREE;
     score[t].grants := 0;
     score[t].applied := false;
-    score[t].failed := false;
     score[t].late := false;
+    score[t].b := NO_B;
   end;
   merges_left := MERGES;
 
@@ -254,6 +267,8 @@ begin
     grant[t] := false;
   end;
 
+  refusing := false;
+  parity_errors := 0;
   link_up := true;
   link_drops := 0;
 end;
@@ -378,20 +393,28 @@ ruleset t: trk_t do
   end;
 end;
 
+-- A write-ack with error status ends the line unwritten but does not fail
+-- the domain, because the home refuses the rest of it under H11.
 rule "bridge takes write-ack"
   ack_count > 0
 ==>
 var t: trk_t;
+    b: bresp_t;
 begin
-  t := ack[0];
+  t := ack[0].trk;
+  if ack[0].err then
+    b := B_SLVERR;
+  else
+    assert score[t].applied "write-ack before the write is visible";
+    b := B_OKAY;
+  end;
   pop_ack();
   if trk[t].st != T_SENT then
     error "write-ack to a tracker that sent no write-line";
   end;
-  assert score[t].applied "write-ack before the write is visible";
-  clear_tracker(t);
+  clear_tracker(t, b);
   if t = 0 & trk[1].st = T_MERGED then
-    clear_tracker(1);
+    clear_tracker(1, b);
   end;
 end;
 
@@ -534,40 +557,57 @@ ruleset l: line_t do
   end;
 end;
 
--- Release-class messages never wait.
-rule "home applies release-class message"
-  rel_count > 0
-==>
-var msg: rel_msg_t;
-begin
-  msg := rel[0];
-  pop_rel();
-  if owner[msg.line] != BRIDGE then
-    error "stale release-class message";
-  end;
-  owner[msg.line] := NOBODY;
-
-  if msg.kind = WRITE_LINE then
-    latest[msg.line] := latest[msg.line] + 1;
-    mem[msg.line] := latest[msg.line];
-    score[msg.trk].applied := true;
-    if msg.trk = 0 & trk[1].st = T_MERGED then
-      score[1].applied := true;
+-- Release-class messages never wait. A write-line that arrives with a data
+-- parity error (H10), or any ordered write-line while the domain is refused
+-- (H11), is not merged, ends the bridge's ownership and is acknowledged with
+-- error status.
+ruleset bad_data: boolean do
+  rule "home takes release-class message"
+    rel_count > 0
+    & (!bad_data | (rel[0].kind = WRITE_LINE & parity_errors < PARITY_ERRORS))
+  ==>
+  var msg: rel_msg_t;
+      refused: boolean;
+  begin
+    msg := rel[0];
+    pop_rel();
+    if owner[msg.line] != BRIDGE then
+      error "stale release-class message";
     end;
-    assert ack_count < QUEUE "write-ack queue overflow";
-    ack[ack_count] := msg.trk;
-    ack_count := ack_count + 1;
-  end;
+    owner[msg.line] := NOBODY;
 
-  if busy[msg.line].kind != FREE_LINE & busy[msg.line].phase = WAIT_RELEASE then
-    serve_cpu(msg.line, busy[msg.line].kind);
+    if msg.kind = WRITE_LINE then
+      if bad_data then
+        parity_errors := parity_errors + 1;
+      end;
+      refused := bad_data | refusing;
+      if refused then
+        refusing := true;
+      else
+        latest[msg.line] := latest[msg.line] + 1;
+        mem[msg.line] := latest[msg.line];
+        score[msg.trk].applied := true;
+        if msg.trk = 0 & trk[1].st = T_MERGED then
+          score[1].applied := true;
+        end;
+      end;
+      assert ack_count < QUEUE "write-ack queue overflow";
+      ack[ack_count].trk := msg.trk;
+      ack[ack_count].err := refused;
+      ack_count := ack_count + 1;
+    end;
+
+    if busy[msg.line].kind != FREE_LINE & busy[msg.line].phase = WAIT_RELEASE then
+      serve_cpu(msg.line, busy[msg.line].kind);
+    end;
   end;
 end;
 
 -- LINK
 
 -- Both sides drop what is in flight in one step. The bridge ends every
--- tracker without a message and the home clears it as owner everywhere.
+-- tracker without a message and answers its burst SLVERR, and the home
+-- clears it as owner everywhere and ends the refusal.
 rule "link goes down"
   link_up & link_drops < LINK_DROPS
 ==>
@@ -577,13 +617,11 @@ begin
 
   for t: trk_t do
     if trk[t].st != T_FREE & trk[t].st != T_DONE then
-      if !score[t].applied then
-        score[t].failed := true;
-      end;
-      clear_tracker(t);
+      clear_tracker(t, B_SLVERR);
     end;
     grant[t] := false;
   end;
+  refusing := false;
   undefine acq;
   acq_count := 0;
   undefine rel;
@@ -632,13 +670,24 @@ invariant "current data is the newest version"
     & (cst[l] = C_S -> cval[l] = mem[l])
   end;
 
+-- A lost link is a fatal fault that only a reset leaves, so a write
+-- allocated after the bring-up starts a new order.
 invariant "domain order at the home"
-  score[1].applied -> (score[0].applied | (score[0].failed & score[1].late));
+  score[1].applied -> (score[0].applied | (score[1].late & !score[0].late));
 
-invariant "finished write is visible or failed"
+invariant "B exactly when the write has ended"
   forall t: trk_t do
-    trk[t].st = T_DONE -> (score[t].applied | score[t].failed)
+    (trk[t].st = T_DONE) = (score[t].b != NO_B)
   end;
+
+invariant "B OKAY only for a visible write"
+  forall t: trk_t do
+    score[t].b = B_OKAY -> score[t].applied
+  end;
+
+-- R2: the flag write must not report OKAY over data that was not written.
+invariant "flag B OKAY only after data B OKAY"
+  (score[1].b = B_OKAY & score[0].late = score[1].late) -> score[0].b = B_OKAY;
 
 liveness "all idle can be reached"
   (forall t: trk_t do trk[t].st = T_FREE | trk[t].st = T_DONE end)
@@ -654,6 +703,10 @@ cover "get-ownership held behind own release" acq_count > 0 & owner[acq[0].line]
 cover "retry budget spent" exists t: trk_t do trk[t].st = T_ISSUE & trk[t].retries = RETRY_MAX end;
 cover "home waits for a release" exists l: line_t do busy[l].kind != FREE_LINE & busy[l].phase = WAIT_RELEASE end;
 cover "same-line merge" trk[1].st = T_MERGED;
-cover "link lost with a write in flight" !link_up & (score[0].failed | score[1].failed);
+cover "link lost with a write in flight" !link_up & exists t: trk_t do score[t].b = B_SLVERR & !score[t].applied end;
+cover "write-line refused for bad data" refusing & parity_errors = PARITY_ERRORS;
+cover "write-line on its way into a refusal" refusing & parity_errors = PARITY_ERRORS & rel_count > 0 & rel[0].kind = WRITE_LINE;
+cover "home waits for a write-line it will refuse" refusing & rel_count > 0 & rel[0].kind = WRITE_LINE & busy[rel[0].line].kind != FREE_LINE & busy[rel[0].line].phase = WAIT_RELEASE;
+cover "write after the link ended a refusal" parity_errors = PARITY_ERRORS & !score[0].applied & !score[0].late & score[1].late & score[1].applied;
 cover "write after link bring-up" score[1].late & score[1].applied;
 cover "CPU data overwritten by the bridge" exists l: line_t do latest[l] = CPU_WRITES + 1 end;
