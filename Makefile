@@ -59,6 +59,8 @@ test:
 
 # A unit whose folder lists tests in tests.txt runs each of them; the others run their default test.
 unit_tests = $(if $(wildcard dv/unit/$(1)/tests.txt),$(shell cat dv/unit/$(1)/tests.txt),main)
+# The design under test, which starts from a random state, is ckb_<unit> unless dut.txt names another.
+unit_dut = $(if $(wildcard dv/unit/$(1)/dut.txt),$(shell cat dv/unit/$(1)/dut.txt),ckb_$(1))
 unit_runs = $(foreach test,$(call unit_tests,$(1)),unitrun-$(1)@$(test))
 
 test-unit: $(foreach unit,$(UNITS),$(call unit_runs,$(unit)))
@@ -71,7 +73,7 @@ unitrun-%:
 	@mkdir -p $(BUILD)/test
 	$(eval unit := $(firstword $(subst @, ,$*)))
 	$(eval test := $(lastword $(subst @, ,$*)))
-	@$(call sim_unit,dv/unit/$(unit)/files.f,tb_$(unit),$(SEED),$(BUILD)/test/unit_$(unit).$(test).log,ckb_$(unit),+test=$(test)) && \
+	@$(call sim_unit,dv/unit/$(unit)/files.f,tb_$(unit),$(SEED),$(BUILD)/test/unit_$(unit).$(test).log,$(call unit_dut,$(unit)),+test=$(test)) && \
 	  echo "PASS unit_$(unit).$(test)" > $(BUILD)/test/unit_$(unit).$(test).result || \
 	  { tail -30 $(BUILD)/test/unit_$(unit).$(test).log; \
 	    echo "FAIL unit_$(unit).$(test)" > $(BUILD)/test/unit_$(unit).$(test).result; }

@@ -1,18 +1,16 @@
 // Unit testbench of the write engine with a small home node, snooping cache and credit model.
 `timescale 1ns / 1ps
 
-module tb_wr;
+module tb_wr #(
+    parameter int unsigned NumPorts = 1,
+    parameter logic [15:0] Weights  = 16'h1111  // commit picks per turn, four bits a port
+);
   import ckb_pkg::*;
 
 `ifdef TB_SMALL
   localparam int unsigned NumTrk = 4;
 `else
   localparam int unsigned NumTrk = NumWrTrk;
-`endif
-`ifdef TB_X4
-  localparam int unsigned NumPorts = 4;
-`else
-  localparam int unsigned NumPorts = 1;
 `endif
   localparam int unsigned KeyIds = (NumPorts > 1) ? 16 : 64;  // IDs per port
   localparam int unsigned NumLines = 1024;
@@ -400,6 +398,25 @@ module tb_wr;
     end
   endtask
 
+  // Entries of one port keep their order. With several ports the oldest entry of a random port goes
+  // next, so that the bursts of different ports interleave as the port arbiter sends them.
+  function automatic ckb_wline_t take_entry();
+    int k;
+    k = 0;
+    if (NumPorts > 1) begin
+      int port;
+      port = $urandom_range(NumPorts - 1);
+      for (int i = 0; i < entry_fifo.size(); i++) begin
+        if (int'(entry_fifo[i].port) == port) begin
+          k = i;
+          break;
+        end
+      end
+    end
+    take_entry = entry_fifo[k];
+    entry_fifo.delete(k);
+  endfunction
+
   // entry driver, with gaps
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -411,7 +428,7 @@ module tb_wr;
         if (wline.id == '0) last_id0_entry = now;
       end
       if ((!wline_valid || wline_ready) && (entry_fifo.size() != 0) && chance(valid_pct)) begin
-        wline <= entry_fifo.pop_front();
+        wline <= take_entry();
         wline_valid <= 1'b1;
       end
     end
@@ -1348,7 +1365,7 @@ module tb_wr;
     inject_next = 500;
     dmode_vec = {NumPorts{dmode}};
     for (int p = 0; p < NumPorts; p++) begin
-      weight_vec[p] = 4'd1;
+      weight_vec[p] = Weights[4*p+:4];
     end
     rel_credit = rel_pool;
     dat_credit = dat_pool;
