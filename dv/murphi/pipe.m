@@ -1,18 +1,23 @@
--- Cycle model of the write engine: tracker table, snoop pipeline and commit
--- pipeline, two trackers, two lines, four writes of one ordered domain.
--- Every firing of "clock" is one cycle of the engine. The home and the CPU
--- act between cycles, so any fabric latency of zero or more cycles is
--- covered. Left out: write-acks and the burst table, the DAT out credit pool
--- (taken together with the release-class credit), SRSP credits (always free),
--- the write buffer port shared by merges and commit reads, faults, flush,
--- link-down and CPU data versions.
+-- Cycle model of the write engine: tracker table, snoop pipeline, commit
+-- pipeline and the release-class out queue, two trackers, two lines, four
+-- writes of one ordered domain. Every firing of "clock" is one cycle of the
+-- engine. The home and the CPU act between cycles, so any fabric latency of
+-- zero or more cycles is covered. Commit select reserves room in the out
+-- queue, and a flit takes its credit when it leaves the queue. The home may
+-- refuse a write-line for bad data (H10) and then refuses the rest of the
+-- domain (H11). Left out: write-acks and the burst table, the DAT out queue
+-- and its credits, SRSP credits (always free), the write buffer port shared
+-- by merges and commit reads, faults inside the bridge, flush, link-down and
+-- CPU data versions.
 
 const
   RETRY_MAX: 2;
   WRITES: 4;           -- lines of the domain in AW order
   MERGE_CYCLES: 2;     -- read, merge and write back of the two rows
   ACQ_CREDITS: 2;
-  REL_CREDITS: 2;
+  REL_CREDITS: 1;      -- two lines never use more than two credits
+  REL_QUEUE: 2;        -- release-class out queue
+  PARITY_ERRORS: 1;    -- write-lines that reach the home with bad data
   SNOOP_LIMIT: 6;
 
 type
@@ -121,6 +126,8 @@ var
   acq: array [0..ACQ_CREDITS-1] of acq_msg_t;
   acq_count: 0..ACQ_CREDITS;
   acq_credits: 0..ACQ_CREDITS;
+  rel_out: array [0..REL_QUEUE-1] of rel_msg_t;
+  rel_out_count: 0..REL_QUEUE;
   rel: array [0..REL_CREDITS-1] of rel_msg_t;
   rel_count: 0..REL_CREDITS;
   rel_credits: 0..REL_CREDITS;
@@ -134,7 +141,12 @@ var
   cpu_owns: array [line_t] of boolean;
   cpu_req: array [line_t] of boolean;
 
+  refusing: boolean;            -- H11 refusal of the domain
+  parity_errors: 0..PARITY_ERRORS;
+  h11_refusal: boolean;         -- a write-line refused under H11 alone
+
   applied: array [write_t] of boolean;
+  refused: array [write_t] of boolean;
 
 -- HELPERS
 
@@ -173,16 +185,30 @@ begin
   stage.valid := false;
 end;
 
-procedure push_rel(kind: rel_kind_t; line: line_t; first: write_t; last: write_t);
+procedure push_out(kind: rel_kind_t; line: line_t; first: write_t; last: write_t);
 begin
-  assert rel_count < REL_CREDITS "release-class message without a credit";
-  rel[rel_count].kind := kind;
-  rel[rel_count].line := line;
+  assert rel_out_count < REL_QUEUE "release-class flit without room in the out queue";
+  rel_out[rel_out_count].kind := kind;
+  rel_out[rel_out_count].line := line;
   if kind = WRITE_LINE then
-    rel[rel_count].first := first;
-    rel[rel_count].last := last;
+    rel_out[rel_out_count].first := first;
+    rel_out[rel_out_count].last := last;
   end;
+  rel_out_count := rel_out_count + 1;
+end;
+
+-- The head of the out queue goes on the pins with a credit.
+procedure send_out();
+begin
+  assert rel_count < REL_CREDITS "release-class flit without a credit";
+  rel_credits := rel_credits - 1;
+  rel[rel_count] := rel_out[0];
   rel_count := rel_count + 1;
+  if rel_out_count = 2 then
+    rel_out[0] := rel_out[1];
+  end;
+  undefine rel_out[rel_out_count - 1];
+  rel_out_count := rel_out_count - 1;
 end;
 
 procedure serve_cpu(l: line_t);
@@ -218,9 +244,14 @@ begin
   undefine acq;
   acq_count := 0;
   acq_credits := ACQ_CREDITS;
+  undefine rel_out;
+  rel_out_count := 0;
   undefine rel;
   rel_count := 0;
   rel_credits := REL_CREDITS;
+  refusing := false;
+  parity_errors := 0;
+  h11_refusal := false;
 
   for l: line_t do
     snp[l] := false;
@@ -233,6 +264,7 @@ begin
   end;
   for w: write_t do
     applied[w] := false;
+    refused[w] := false;
   end;
 end;
 
@@ -261,8 +293,18 @@ var
   same_line: boolean;
   hits: 0..2;
   hit: trk_sel_t;
+  room: 0..REL_QUEUE;
+  departs: boolean;
 begin
   old := trk;
+
+  -- Room seen by this cycle's commit select and release: entries queued or
+  -- reserved by a line in the commit pipeline at the start of the cycle.
+  room := REL_QUEUE - rel_out_count;
+  if read0.valid then room := room - 1; end;
+  if read1.valid then room := room - 1; end;
+  if send.valid then room := room - 1; end;
+  departs := rel_out_count > 0 & rel_credits > 0;
   for t: trk_t do
     head[t] := old[t].st != T_FREE & is_head(old, t);
   end;
@@ -293,13 +335,18 @@ begin
     srsp[snoop_rsp.line] := snoop_rsp.answer;
   end;
 
+  -- out queue, ahead of this cycle's push
+  if departs then
+    send_out();
+  end;
+
   -- commit send
   slot_used := false;
   if send.valid then
     if owner[trk[send.trk].line] != BRIDGE then
       error "write-line sent for a line the home does not give the bridge";
     end;
-    push_rel(WRITE_LINE, trk[send.trk].line, send.first, send.last);
+    push_out(WRITE_LINE, trk[send.trk].line, send.first, send.last);
     free_tracker(send.trk);
     slot_used := true;
   end;
@@ -329,14 +376,14 @@ begin
   clear_commit(read0);
   for t: trk_t do
     if selected = 2 & old[t].st = T_OWNED & head[t] & old[t].merge = 0
-       & merge_into != t & rel_credits > 0 then
+       & merge_into != t & room > 0 then
       selected := t;
     end;
   end;
   if selected != 2 then
     trk[selected].st := T_COMMIT;
     trk[selected].urgent := false;
-    rel_credits := rel_credits - 1;
+    room := room - 1;
     read0.valid := true;
     read0.trk := selected;
   end;
@@ -505,14 +552,16 @@ begin
     end;
   end;
 
-  -- REQ slot: write-line first, then release or get-ownership
+  -- REQ slot: write-line first, then release or get-ownership. A
+  -- get-ownership goes on the pins at once, unless a release-class flit
+  -- takes them in this cycle.
   if pick != 2 & !slot_used then
-    if old[pick].st = T_RELEASE & trk[pick].st = T_RELEASE & rel_credits > 0 then
-      rel_credits := rel_credits - 1;
-      push_rel(RELEASE, trk[pick].line, 0, 0);
+    if old[pick].st = T_RELEASE & trk[pick].st = T_RELEASE & room > 0 then
+      room := room - 1;
+      push_out(RELEASE, trk[pick].line, 0, 0);
       trk[pick].st := T_ISSUE;
     elsif old[pick].st = T_ISSUE & trk[pick].st = T_ISSUE & acq_credits > 0
-          & (trk[pick].retries < RETRY_MAX | head[pick]) then
+          & !departs & (trk[pick].retries < RETRY_MAX | head[pick]) then
       acq_credits := acq_credits - 1;
       acq[acq_count].trk := pick;
       acq[acq_count].line := trk[pick].line;
@@ -605,32 +654,47 @@ ruleset l: line_t do
   end;
 end;
 
-rule "home applies release-class message"
-  rel_count > 0
-==>
-var msg: rel_msg_t;
-begin
-  msg := rel[0];
-  if rel_count = 2 then
-    rel[0] := rel[1];
-  end;
-  undefine rel[rel_count - 1];
-  rel_count := rel_count - 1;
-  rel_credits := rel_credits + 1;
+-- A write-line with bad data (H10), or any write-line of the domain once one
+-- was refused (H11), is not merged and ends the bridge's ownership.
+ruleset bad_data: boolean do
+  rule "home takes release-class message"
+    rel_count > 0
+    & (!bad_data | (rel[0].kind = WRITE_LINE & parity_errors < PARITY_ERRORS))
+  ==>
+  var msg: rel_msg_t;
+  begin
+    msg := rel[0];
+    if rel_count = 2 then
+      rel[0] := rel[1];
+    end;
+    undefine rel[rel_count - 1];
+    rel_count := rel_count - 1;
+    rel_credits := rel_credits + 1;
 
-  if owner[msg.line] != BRIDGE then
-    error "stale release-class message";
-  end;
-  owner[msg.line] := NOBODY;
-  if msg.kind = WRITE_LINE then
-    for w: write_t do
-      if w >= msg.first & w <= msg.last then
-        applied[w] := true;
+    if owner[msg.line] != BRIDGE then
+      error "stale release-class message";
+    end;
+    owner[msg.line] := NOBODY;
+    if msg.kind = WRITE_LINE then
+      if bad_data then
+        parity_errors := parity_errors + 1;
+        refusing := true;
+      elsif refusing then
+        h11_refusal := true;
+      end;
+      for w: write_t do
+        if w >= msg.first & w <= msg.last then
+          if refusing then
+            refused[w] := true;
+          else
+            applied[w] := true;
+          end;
+        end;
       end;
     end;
-  end;
-  if busy[msg.line] & phase[msg.line] = WAIT_RELEASE then
-    serve_cpu(msg.line);
+    if busy[msg.line] & phase[msg.line] = WAIT_RELEASE then
+      serve_cpu(msg.line);
+    end;
   end;
 end;
 
@@ -661,11 +725,20 @@ invariant "domain order at the home"
     (w > 0 & applied[w]) -> applied[w - 1]
   end;
 
+invariant "no write both applied and refused"
+  forall w: write_t do
+    !(applied[w] & refused[w])
+  end;
+
+invariant "release-class credits are kept"
+  rel_count + rel_credits = REL_CREDITS;
+
 -- PENDING promises a release-class message for the line.
 invariant "home waits only for a release-class message that will come"
   forall l: line_t do
     (busy[l] & phase[l] = WAIT_RELEASE) ->
       ((exists i: 0..REL_CREDITS-1 do i < rel_count & rel[i].line = l end)
+       | (exists i: 0..REL_QUEUE-1 do i < rel_out_count & rel_out[i].line = l end)
        | (exists t: trk_t do
             trk[t].st != T_FREE & trk[t].line = l
             & (trk[t].st = T_OWNED | trk[t].st = T_RELEASE | trk[t].st = T_COMMIT
@@ -673,13 +746,13 @@ invariant "home waits only for a release-class message that will come"
           end))
   end;
 
-liveness "every write visible and all idle"
+liveness "every write visible or refused, and all idle"
   next_write = WRITES
-  & (forall w: write_t do applied[w] end)
+  & (forall w: write_t do applied[w] | refused[w] end)
   & (forall t: trk_t do trk[t].st = T_FREE & !grant[t] end)
   & !snoop_reg.valid & !snoop_cmp.valid & !snoop_red.valid & !snoop_rsp.valid
   & !read0.valid & !read1.valid & !send.valid
-  & acq_count = 0 & rel_count = 0
+  & acq_count = 0 & rel_count = 0 & rel_out_count = 0
   & (forall l: line_t do !snp[l] & srsp[l] = NO_RSP & !busy[l] end);
 
 -- REACHED STATES
@@ -694,3 +767,8 @@ cover "two lines in the commit pipeline" read0.valid & send.valid;
 cover "three writes in one line" exists t: trk_t do trk[t].st = T_COMMIT & trk[t].first = 0 & trk[t].last = 2 end;
 cover "home waits for a release" exists l: line_t do busy[l] & phase[l] = WAIT_RELEASE end;
 cover "grant in flight with snoop-seen" exists t: trk_t do trk[t].st = T_REQ & trk[t].seen & grant[t] end;
+cover "write-line waits in the out queue for a credit" exists i: 0..REL_QUEUE-1 do i < rel_out_count & rel_out[i].kind = WRITE_LINE end & rel_credits = 0;
+cover "out queue and commit pipeline both hold a line" rel_out_count > 0 & (read0.valid | read1.valid | send.valid);
+cover "write-line refused for bad data" parity_errors = PARITY_ERRORS & exists w: write_t do refused[w] end;
+cover "later write-line refused under H11" h11_refusal;
+cover "write-line on its way into a refusal" refusing & rel_count > 0 & rel[0].kind = WRITE_LINE;
