@@ -256,7 +256,7 @@ Protocol models
 ---------------
 
 Two Murphi models check the ownership, data, ordering and progress rules of the write engine
-against the home rules H1 to H9 of the interface specification. The home in both is a full-map
+against the home rules H1 to H11 of the interface specification. The home in both is a full-map
 write-invalidate directory of the kind described in the "CC-NUMA multiprocessor" reference
 (section "Coherent Shared Memory"), reduced to one CPU cache and the bridge. ``make model`` builds
 and runs both under rumur. A run passes only if the verifier reports no error within five minutes,
@@ -268,28 +268,44 @@ write-ack, release, snoop-invalidate, snoop-response (RETURNED or PENDING), and 
 get-ownership, read, write and eviction. REQ keeps order within each class, snoops may overtake
 grants, and release-class messages and snoop-responses are always taken. Any message that arrives
 in a state that does not expect it stops the run. One link-down and bring-up event is included.
+The home may take one write-line as arriving with a data parity error (H10). It then refuses every
+later write-line of the domain until the link goes down (H11). A refused write-line is not merged,
+ends the bridge's ownership and is acknowledged with error status. The bridge ends that line
+unwritten with a SLVERR B and does not fail the domain. Each write carries the B it was answered
+with.
 
 The cycle model has the tracker table, the snoop pipeline (register, compare, reduce, decide,
-respond) and the commit pipeline (select, two buffer reads, send) at two trackers and two lines,
-with four writes of one domain. Each step is one clock cycle in which every event of the cycle is
-merged into the next state, and the snoop decision sees the state after that cycle's grant. The
-home and the CPU act between cycles, so every fabric latency from zero cycles up is covered.
+respond), the commit pipeline (select, two buffer reads, send) and the release-class out queue at
+two trackers and two lines, with four writes of one domain. Each step is one clock cycle in which
+every event of the cycle is merged into the next state, and the snoop decision sees the state after
+that cycle's grant. The home and the CPU act between cycles, so every fabric latency from zero
+cycles up is covered. Commit select and a release reserve room in the out queue, and a flit takes
+its release-class credit when it leaves the queue. A get-ownership waits in a cycle when a
+release-class flit leaves, because release-class flits go first on REQ. The home refuses write-lines
+under H10 and H11 as in the message model. Write-acks are not modelled, so there a refusal changes
+only which writes become visible.
 
 Both models check:
 
 - at most one owner per line, and the bridge holding a line only while the home records it as the
   bridge's,
 - data (the current copy is the newest version, no write lost),
-- write-lines visible at the home in domain order,
+- write-lines visible at the home in domain order, also when the home refuses one,
 - at most ``RETRY_MAX + 1`` grants per write,
 - that the all-idle state, with every write visible, can always be reached (rumur's liveness
   property), with the deadlock check on.
 
-The cycle model also checks that a snoop is answered within 6 cycles of entering the engine, and
-that the home, once it waits after a PENDING answer, always has a release-class message for that
-line coming. Every model carries cover statements for the states it must reach (a RETURNED answer,
+The message model also checks that every write gets exactly one B once it has ended, that a B is
+OKAY only for a write that is visible, and that a later write of the domain gets B OKAY only if the
+earlier one did (rule R2). A write allocated after the link came back up starts a new order, because
+a lost link is a fatal fault that only a reset leaves.
+
+The cycle model also checks that a snoop is answered within 6 cycles of entering the engine, that
+the home, once it waits after a PENDING answer, always has a release-class message for that line
+coming, and that no release-class credit is lost or made up. Every model carries cover statements for the states it must reach (a RETURNED answer,
 a release after a grant with snoop-seen, a spent retry budget, a same-line wait, two lines in the
-commit pipeline), and an unreached cover fails the run.
+commit pipeline, a refusal under H11, a write-line waiting in the out queue for its credit), and an
+unreached cover fails the run.
 
 .. list-table::
    :header-rows: 1
@@ -301,28 +317,37 @@ commit pipeline), and an unreached cover fails the run.
      - Time
      - Result
    * - message
-     - 2 lines, 2 trackers, ``RETRY_MAX`` 2, 2 merges, 2 CPU writes per line, 1 link drop
-     - 1,278,837
-     - 6,261,696
-     - 24 s
+     - 2 lines, 2 trackers, ``RETRY_MAX`` 2, 2 merges, 2 CPU writes per line, 1 link drop, 1 data
+       parity error
+     - 1,970,091
+     - 9,485,163
+     - 50 s
      - no error, every cover reached
    * - cycle
-     - 2 lines, 2 trackers, 4 writes, ``RETRY_MAX`` 2, 2 acquire and 2 release credits
-     - 687,040
-     - 2,885,046
-     - 73 s
+     - 2 lines, 2 trackers, 4 writes, ``RETRY_MAX`` 2, 2 acquire credits, 1 release credit, out queue
+       of 2, 1 data parity error
+     - 1,859,661
+     - 7,522,287
+     - 229 s
      - no error, every cover reached
 
-The times are from one ``make model`` run on an 8-thread host and vary with its load. The models
-leave out the following, to stay inside the time limit or because another check covers it:
+The times are from one ``make model RUMUR="rumur --threads 2"`` run, with two verifier threads on
+an 8-thread host that other jobs kept loaded, and vary with that load. Before H10, H11 and the out
+queue were added, the two models explored 1,278,837 and 687,040 states, in 25 s and 103 s on the
+same host.
+The models leave out the following, to stay inside the time limit or because another check covers
+it:
 
-- the read engine and read-once, error status on grants and write-acks, parity faults, flush and
-  parked trackers (both models),
+- the read engine and read-once, error status on grants, parity faults inside the bridge and the
+  failed domains they cause, flush and parked trackers (both models),
+- write-lines failed at the home for other reasons, stale write-lines and relaxed lines, since one
+  refused ordered write-line stands for every kind that starts a refusal, and the model has one
+  domain (both models),
 - the CPU's request and response channels, whose transfers are taken in the same step as the home
   action that serves them (both models),
-- write-acks and the burst table, the DAT out pool (taken with the release-class credit), SRSP
-  credits (always free), the write buffer port that merges and commit reads share, link-down and
-  CPU data versions (cycle model),
+- write-acks and the burst table, the DAT out queue and its credits, SRSP credits (always free), the
+  write buffer port that merges and commit reads share, the limit of 8 release-class flits ahead of
+  a waiting get-ownership, link-down and CPU data versions (cycle model),
 - the fabric port's own registers, so the snoop figure of the cycle model counts the engine's stages
   only. The 6-cycle limit at the pins is checked by ``test_x1_fabric``
   snoop_response_time_and_retry_bound.
@@ -407,8 +432,10 @@ Model findings
        take the release-class credit between commit select and send. A stream of same-line merges
        can hold off an urgent commit.
      - low
-     - Decision: the send stage always wins the REQ slot, the release credit is taken at commit
-       select, and a tracker that has answered PENDING takes no merge.
+     - Decision: the send stage always wins the REQ slot, and a tracker that has answered PENDING
+       takes no merge. The release credit was at first taken at commit select. T1 replaced that,
+       and the model now reserves room in the out queue at commit select and takes the credit as
+       the flit leaves.
      - cycle model run
    * - P6. Four writes of one line: the first commits, the second takes a tracker that waits
        behind it and the third merges into that tracker. The fourth arrives during the merge, takes
@@ -418,6 +445,23 @@ Model findings
      - None needed. The architecture already makes every wait point to an older tracker, and the
        cycle model's liveness check fails as soon as a wait also counts a younger one.
      - cycle model run. Top level not yet covered
+   * - M4. A CPU read of line A is answered PENDING, and the home waits for the bridge's
+       release-class message. The bridge's write-line of A arrives with a data parity error and is
+       refused under H10. H10 does not say that the refused write-line ends the bridge's ownership.
+       If the home keeps the bridge as owner, it waits for a release that the bridge, whose tracker
+       has ended, never sends. The message model's liveness check fails in this way.
+     - medium
+     - The models take every refused write-line as ending the bridge's ownership, as H11 states for
+       its refusals and as the testbench's home does. H10 should state it too.
+     - message model run, home model unit test
+       test_poisoned_and_stale_write_lines_start_a_refusal (no line owned after the refusal). Top
+       level not covered with a waiting snoop
+   * - P7. With two lines, at most one release-class flit per line is under way, because a new
+       grant of the line waits for that flit under H5. With 2 release-class credits no flit ever
+       waits for a credit, so taking the credit as the flit leaves is never exercised.
+     - low
+     - The cycle model runs with 1 release-class credit and an out queue of 2 entries.
+     - cycle model run (a write-line waiting in the out queue for its credit is a cover)
 
 Four-port tests
 ---------------
@@ -495,8 +539,8 @@ Throughput review
      - medium
      - The commit pick reserves room in the outbound queues and takes no credit. The fabric port
        checks each flit's credit as it leaves, so the bridge's share of every outbound loop is 3
-       cycles. This replaces the P5 decision that the release credit is taken at commit select, which
-       the cycle model still follows.
+       cycles. This replaces the P5 decision that the release credit is taken at commit select, and
+       the cycle model now follows it.
      - ``test_x1_perf``, ``test_x4_perf``, both with the rate taken after the first 200 lines
    * - T2. Four ports with equal weights and one ID each, every port capped at 12 trackers. The commit
        pick rotated over tracker numbers, so a port whose heads were passed over held its trackers

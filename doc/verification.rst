@@ -398,6 +398,15 @@ the four-port variant (port_arb). Each bench is self-checking and starts from a 
 value. The write engine bench runs the tests listed in its
 ``tests.txt``, and the others run one test each.
 
+The write engine bench is built twice from one source. ``wr`` builds the one-port engine, and
+``wr4`` builds the four-port engine and runs the same tests. In ``wr4`` every burst goes to a random
+port, and the oldest entry of a random port is offered next, so bursts of different ports interleave
+at the intake as the port arbiter sends them, and B is checked per port and ID. The commit weights of ports
+0 to 3 are 1, 2, 0 and 3, so the commit pick's turns differ in length and a weight of 0 is used.
+The bench checks order, data, ownership and every B under these turns, but it does not measure the
+ports' shares, because without the port arbiter the entry source and not the weights sets them.
+The shares are measured at the top level (``x4_perf``).
+
 The port arbiter bench checks the arbiter rules of the specification. Every entry leaves in the
 order its port offered it, no entry is taken over a cap, an eligible port is granted whenever the
 engines are ready, each port takes its weight in every run of grants while all ports request (a
