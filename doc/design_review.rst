@@ -356,6 +356,11 @@ Removing snoop-seen from the message model leaves every property true. The bridg
 PENDING, and the tracker commits or releases once it reaches the head, so snoop-seen bounds how long
 the home holds a CPU request rather than preventing a fault. Its test has to measure that time.
 
+With H11 removed from the home, both models break domain order: the home refuses the first of two
+committed write-lines for bad data and applies the second, which is case S7. The message model
+reaches this in 14 steps and the cycle model in 15. H11 is therefore the rule that keeps the order
+when the home refuses a line, and no change to the bridge is needed while the home keeps it.
+
 Model findings
 ~~~~~~~~~~~~~~
 
