@@ -292,8 +292,8 @@ Both models check:
 - data (the current copy is the newest version, no write lost),
 - write-lines visible at the home in domain order, also when the home refuses one,
 - at most ``RETRY_MAX + 1`` grants per write,
-- that the all-idle state, with every write visible, can always be reached (rumur's liveness
-  property), with the deadlock check on.
+- that the all-idle state, with every write visible or refused, can always be reached (rumur's
+  liveness property), with the deadlock check on.
 
 The message model also checks that every write gets exactly one B once it has ended, that a B is
 OKAY only for a write that is visible, and that a later write of the domain gets B OKAY only if the
@@ -302,10 +302,10 @@ a lost link is a fatal fault that only a reset leaves.
 
 The cycle model also checks that a snoop is answered within 6 cycles of entering the engine, that
 the home, once it waits after a PENDING answer, always has a release-class message for that line
-coming, and that no release-class credit is lost or made up. Every model carries cover statements for the states it must reach (a RETURNED answer,
-a release after a grant with snoop-seen, a spent retry budget, a same-line wait, two lines in the
-commit pipeline, a refusal under H11, a write-line waiting in the out queue for its credit), and an
-unreached cover fails the run.
+coming, and that no release-class credit is lost or made up. Every model carries cover statements
+for the states it must reach (a RETURNED answer, a release after a grant with snoop-seen, a spent
+retry budget, a same-line wait, two lines in the commit pipeline, a refusal under H11, a write-line
+waiting in the out queue for its credit), and an unreached cover fails the run.
 
 .. list-table::
    :header-rows: 1
@@ -335,13 +335,14 @@ The times are from one ``make model RUMUR="rumur --threads 2"`` run, with two ve
 an 8-thread host that other jobs kept loaded, and vary with that load. Before H10, H11 and the out
 queue were added, the two models explored 1,278,837 and 687,040 states, in 25 s and 103 s on the
 same host.
+
 The models leave out the following, to stay inside the time limit or because another check covers
 it:
 
 - the read engine and read-once, error status on grants, parity faults inside the bridge and the
   failed domains they cause, flush and parked trackers (both models),
 - write-lines failed at the home for other reasons, stale write-lines and relaxed lines, since one
-  refused ordered write-line stands for every kind that starts a refusal, and the model has one
+  refused ordered write-line stands for every kind that starts a refusal, and the models have one
   domain (both models),
 - the CPU's request and response channels, whose transfers are taken in the same step as the home
   action that serves them (both models),
@@ -356,7 +357,7 @@ Removing snoop-seen from the message model leaves every property true. The bridg
 PENDING, and the tracker commits or releases once it reaches the head, so snoop-seen bounds how long
 the home holds a CPU request rather than preventing a fault. Its test has to measure that time.
 
-With H11 removed from the home, both models break domain order: the home refuses the first of two
+With H11 removed from the home, both models break domain order. The home refuses the first of two
 committed write-lines for bad data and applies the second, which is case S7. The message model
 reaches this in 14 steps and the cycle model in 15. H11 is therefore the rule that keeps the order
 when the home refuses a line, and no change to the bridge is needed while the home keeps it.
