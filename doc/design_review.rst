@@ -457,8 +457,8 @@ Model findings
        If the home keeps the bridge as owner, it waits for a release that the bridge, whose tracker
        has ended, never sends. The message model's liveness check fails in this way.
      - medium
-     - The models take every refused write-line as ending the bridge's ownership, as H11 states for
-       its refusals and as the testbench's home does. H10 should state it too.
+     - H10 now states that a refused write-line ends the bridge's ownership, as H11 does for its
+       refusals. The models and the testbench's home already behaved that way.
      - message model run, home model unit test
        test_poisoned_and_stale_write_lines_start_a_refusal (no line owned after the refusal). Top
        level not covered with a waiting snoop

@@ -653,8 +653,8 @@ deadlock avoidance), scaled to 64-byte lines.
   beats, treats every snoop outstanding at the bridge as RETURNED, clears the bridge as owner
   everywhere, and ends every refusal of H11.
 - H9. Write-acks to the bridge are returned in the order its write-lines were applied or refused.
-- H10. A write-line whose data or data header arrives with a parity error is not merged and is
-  acknowledged with error status.
+- H10. A write-line whose data or data header arrives with a parity error is not merged, ends the
+  bridge's ownership of its line as an applied one would, and is acknowledged with error status.
 - H11. Once the home acknowledges an ordered write-line of the bridge (``ordered`` set) with error
   status, whether stale under H4, refused under H10 or failed at the home, it refuses every later
   ordered write-line from the bridge with the same domain. A refused write-line is not merged, ends
