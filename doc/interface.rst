@@ -974,8 +974,8 @@ parity is wrong reports ``FC_R_HDR_PAR`` alone, because its response cannot be t
 after the status was last all clear is recorded with its code and index (tracker, slot or port). In a
 cycle with several faults every status bit is set and the fault of the lowest-numbered source is
 reported on ``fault_code_o``. The others set only their status bits. The sources are numbered in
-this order: per port, its AW, W, AR, B or R egress and WLAST checks; then the write engine, the read
-engine, the fabric port, the controller, the watchdog and a forced timeout.
+this order: per port, its AW, W, AR, B egress, R egress and WLAST checks; then the write engine,
+the read engine, the fabric port, the controller, the watchdog and a forced timeout.
 
 Timeouts count in ticks of a free-running prescaler of ``TICK_DIV`` cycles. A grant, write-ack or
 read data still missing after ``TIMEOUT`` ticks is a fatal timeout. The detection time therefore

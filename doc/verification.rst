@@ -282,8 +282,9 @@ The specification lists the outcome wherever two requests can meet on one addres
    * - ``CMD.apply`` and a flush in the same cycle
      - ``x1_config`` apply_and_flush_in_one_write, ``x4_corner`` apply_and_flush_in_one_write
    * - several faults in one cycle
-     - safety bench. ``x4_corner`` w_parity_after_committed_lines raises faults on four ports a few
-       cycles apart
+     - safety bench. The front-end bench sends B and R egress faults in the same cycles, with a B
+       fault every second cycle. ``x4_corner`` w_parity_after_committed_lines raises faults on four
+       ports a few cycles apart
 
 Corner cases of the requirements
 --------------------------------

@@ -99,7 +99,7 @@ module ckb_fe
     input  logic                      r_upper_i,  // 128-bit port: upper half of the row
 
     // SAFETY
-    output ckb_fault_t [4:0] fault_o,      // AW, W, AR, B and R egress, WLAST
+    output ckb_fault_t [5:0] fault_o,      // AW, W, AR, B egress, R egress, WLAST
     input  ckb_inj_t         inj_i,
     input  logic             inj_yield_i,  // a port ahead takes the flip in this cycle
     output logic             inj_want_o,   // a transfer would take the flip, before the yield
@@ -125,7 +125,6 @@ module ckb_fe
   ckb_fe_ax_t ar;
 
   logic [BurstCntW-1:0] wbursts_q;
-  ckb_fault_t b_fault, r_fault, r_fault_pend_q;
   logic [4:0] inj_want;
   logic [4:0] inj_fire;
   logic inj_fire_q;
@@ -235,7 +234,7 @@ module ckb_fe
       .wline_o       (wline_o),
       .busy_o        (wline_busy),
       .fault_o       (fault_o[1]),
-      .wlast_fault_o (fault_o[4]),
+      .wlast_fault_o (fault_o[5]),
       .inj_i         (inj_i),
       .inj_yield_i   (inj_yield_i),
       .inj_want_o    (inj_want[1]),
@@ -319,7 +318,7 @@ module ckb_fe
       .bid_o      (bid_o),
       .bresp_o    (bresp_o),
       .bpar_o     (bpar_o),
-      .fault_o    (b_fault),
+      .fault_o    (fault_o[3]),
       .inj_i      (inj_i),
       .inj_yield_i(inj_yield_i),
       .inj_want_o (inj_want[3]),
@@ -349,25 +348,12 @@ module ckb_fe
       .rlast_o    (rlast_o),
       .rdata_par_o(rdata_par_o),
       .rctl_par_o (rctl_par_o),
-      .fault_o    (r_fault),
+      .fault_o    (fault_o[4]),
       .inj_i      (inj_i),
       .inj_yield_i(inj_yield_i),
       .inj_want_o (inj_want[4]),
       .inj_fire_o (inj_fire[4])
   );
-
-  // A B and an R egress fault in one cycle share a source, so the R fault waits a cycle
-  assign fault_o[3] = b_fault.valid ? b_fault : (r_fault_pend_q.valid ? r_fault_pend_q : r_fault);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      r_fault_pend_q <= '0;
-    end else if (b_fault.valid) begin
-      r_fault_pend_q <= r_fault_pend_q.valid ? r_fault_pend_q : r_fault;
-    end else begin
-      r_fault_pend_q <= r_fault_pend_q.valid ? r_fault : '0;
-    end
-  end
 
   // Registered to keep the handshake logic off the safety unit's input
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -110,7 +110,7 @@ module ckb_iob_core
     output logic [FaultCodeW-1:0]        fault_code_o
 );
 
-  localparam int unsigned FeFaults = 5;
+  localparam int unsigned FeFaults = 6;
   localparam int unsigned NumSrc = FeFaults * NumPorts + 13;
   localparam int unsigned NumInj = NumPorts + 3;
 

@@ -80,7 +80,7 @@ module fe_bench
   logic [31:0] r_par;
   ckb_resp_e r_resp;
   logic r_last, r_upper;
-  ckb_fault_t [4:0] fault;
+  ckb_fault_t [5:0] fault;
   ckb_inj_t inj;
   logic inj_fire;
 
@@ -223,6 +223,10 @@ module fe_bench
     for (int i = 0; i < StrbW; i++) par_lanes[i] = par8(data[8*i+:8]);
   endfunction
 
+  function automatic bit [31:0] par_rows(input bit [255:0] row);
+    for (int i = 0; i < 32; i++) par_rows[i] = par8(row[8*i+:8]);
+  endfunction
+
   function automatic bit [4:0] par_addr(input bit [39:0] addr);
     bit [4:0] parity;
     for (int i = 0; i < 5; i++) parity[i] = par8(addr[8*i+:8]);
@@ -334,8 +338,20 @@ module fe_bench
   int b_in_count = 0, b_out_count = 0, b_flip_at = -1;
   int r_in_count = 0, r_out_count = 0, r_flip_at = -1;
   int r_flip_bit = 0;  // R injection bit: ID, response, last, header parity, data, data parity
+  bit b_flip_more[int];  // further B transfers flipped by the arm train
+  bit b_train = 0, b_train_fired = 0;
+  bit r_all_bad = 0;  // every read row leaves with a wrong lane parity
+  bit hold_engine = 0;  // B and R wait on the engine side
 
   always @(posedge clk) begin
+    if (rst_n && b_train) begin
+      if (b_valid && b_ready && inj.armed && !b_train_fired) begin
+        b_flip_more[b_in_count] = 1;
+        b_train_fired = 1;
+      end else if (!inj.armed) begin
+        b_train_fired = 0;
+      end
+    end
     if (rst_n && b_valid && b_ready) begin
       if (b_inj_pending) begin
         b_flip_at = b_in_count;
@@ -666,7 +682,8 @@ module fe_bench
     forever begin
       @(negedge clk);
       if ((b_valid && b_ready_q) || !rst_n) b_valid = 0;
-      if (rst_n && !b_valid && b_drive_q.size() > 0 && (full_rate || ($urandom % 100) < 70)) begin
+      if (rst_n && !b_valid && !hold_engine && b_drive_q.size() > 0 &&
+          (full_rate || ($urandom % 100) < 70)) begin
         b_t b;
         b = b_drive_q.pop_front();
         b_valid = 1;
@@ -680,7 +697,8 @@ module fe_bench
     forever begin
       @(negedge clk);
       if ((r_valid && r_ready_q) || !rst_n) r_valid = 0;
-      if (rst_n && !r_valid && r_drive_q.size() > 0 && (full_rate || ($urandom % 100) < 80)) begin
+      if (rst_n && !r_valid && !hold_engine && r_drive_q.size() > 0 &&
+          (full_rate || ($urandom % 100) < 80)) begin
         r_t r;
         r = r_drive_q.pop_front();
         r_valid = 1;
@@ -746,6 +764,7 @@ module fe_bench
         r_t r;
         for (int i = 0; i < 8; i++) r.row[32*i+:32] = $urandom;
         for (int i = 0; i < 32; i++) r.row_par[i] = par8(r.row[8*i+:8]) ^ (($urandom % 16) == 0);
+        if (r_all_bad) r.row_par = ~par_rows(r.row);
         r.id = IdW'(rline.id);
         r.upper = $urandom % 2;
         r.resp = rline.err ? rline.resp : 2'd0;
@@ -766,7 +785,7 @@ module fe_bench
         errors++;
       end else begin
         e = b_exp_q.pop_front();
-        if (b_out_count == b_flip_at) begin
+        if (b_out_count == b_flip_at || b_flip_more.exists(b_out_count)) begin
           if (bid !== (e.id ^ 1) || bpar !== {par8({6'd0, e.resp}), par8(8'(e.id))}) begin
             $error("B with injected flip: seen id %0h par %b", bid, bpar);
             errors++;
@@ -845,7 +864,7 @@ module fe_bench
 
   always @(posedge clk) begin
     if (rst_n) begin
-      for (int k = 0; k < 5; k++) begin
+      for (int k = 0; k < $size(fault); k++) begin
         if (fault[k].valid) begin
           seen_fault[fault[k].code]++;
           if (fault[k].index != 8'(PortIdx)) begin
@@ -923,6 +942,7 @@ module fe_bench
     b_out_count = 0;
     r_in_count  = 0;
     r_out_count = 0;
+    b_flip_more.delete();
     repeat (3) begin
       @(posedge clk);
       check_ready_low("reset in traffic");
@@ -948,6 +968,7 @@ module fe_bench
     b_out_count = 0;
     r_in_count = 0;
     r_out_count = 0;
+    b_flip_more.delete();
     w_broken = 0;
     rst_n = 1;
     repeat (3) @(posedge clk);
@@ -1407,6 +1428,38 @@ module fe_bench
     full_rate = 0;
     ready_pct = 70;
     check_faults("full rate");
+
+    // B and R egress faults in the same cycles, with a B fault every second cycle, are each
+    // reported
+    full_rate = 1;
+    ready_pct = 100;
+    r_all_bad = 1;
+    hold_engine = 1;
+    for (int i = 0; i < 24; i++) begin
+      both(mk(i, 40'h00_0012_0000 + 40'(i * 64), Parts - 1, BusLog2, 1), 0);
+    end
+    while (b_drive_q.size() < 24 || r_drive_q.size() < 24 * Parts) @(posedge clk);
+    @(negedge clk);
+    inj = '{armed: 1'b1, point: INJ_B, bit_idx: 9'd0};
+    b_train = 1;
+    hold_engine = 0;
+    while (b_drive_q.size() > 0) begin
+      @(negedge clk);
+      inj.armed = !b_train_fired;
+    end
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    inj = '0;
+    b_train = 0;
+    wait_idle();
+    if (b_flip_more.size() < 8) begin
+      $error("%0d B flips in the train, want 8 or more", b_flip_more.size());
+      errors++;
+    end
+    r_all_bad = 0;
+    full_rate = 0;
+    ready_pct = 70;
+    check_faults("B and R egress faults together");
 
     // WLAST early, then missing: the rest of the burst and every later line of the port are
     // dropped until reset, and only the first disagreement is reported

@@ -146,8 +146,6 @@ reasoning or a probe.
 - On the four-port variant, a flip armed while several ports present a transfer is tested at the
   top level at point 10 (R) only. An `INJ_CTRL` arm written in the cycle after a fire is lost,
   because the disarm of that fire overrides it.
-- A B fault and an R fault share one fault source per port with a one-deep wait, so an R fault can
-  be lost if B faults arrive in two consecutive cycles (found by reading the RTL, not tested).
 - Merged partial-line streams on one ID run at about 0.25 of 32 bytes per cycle, against 0.455 for
   the same writes without merging. The specification states no rate for them.
 - Four ports share one reorder-buffer read per cycle, so with three or four ports reading full lines
