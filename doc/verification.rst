@@ -217,10 +217,10 @@ names are given without their ``test_`` prefix, and the unit benches by their fo
        write_ack_to_an_unknown_slot_is_a_protocol_fault, credit_past_64_is_a_protocol_fault
      - none
      - fab, rd, wr proto
-   * - error injection through ``INJ_CTRL``
+   * - error injection through ``INJ_CTRL``, and an arm written just after a fire
      - ``x1_inject``, ``x1_errors`` injection_register_flips_w
      - ``x4_inject``
-     - fe, fab
+     - fe, fab, safety
    * - shadow and active configuration, apply status (Reconfiguration)
      - ``x1_config``
      - ``x4_config``, ``x4_ports`` apply_adds_ports_to_a_running_transfer, ``x4_corner``

@@ -1,4 +1,5 @@
 import cocotb
+from cocotb.triggers import ClockCycles, RisingEdge
 
 from dv.env.env import FAULT_REPORT_LIMIT, X1Env
 from dv.model import bridge as bm
@@ -96,4 +97,112 @@ async def injected_flip_is_reported(dut, point):
     env.pins_only = False
     env.write(awid=2, addr=0x20_0000, length=2)
     env.read(arid=2, addr=0x20_1000, length=2)
+    await env.finish()
+
+
+async def arm_twice(env, value, on_cycle=None):
+    """Two INJ_CTRL writes with no idle cycle between them, driven on the APB pins. The first arm
+    takes effect two cycles after the start, and on_cycle(n) is called at the start of cycle n."""
+    dut = env.dut
+    while not env.apb.empty_tx:
+        await RisingEdge(dut.clk)
+    await ClockCycles(dut.clk, 3)
+    for number in range(2):
+        if on_cycle:
+            on_cycle(2 * number)
+        dut.s_apb_psel.value = 1
+        dut.s_apb_penable.value = 0
+        dut.s_apb_paddr.value = bm.REG_INJ_CTRL
+        dut.s_apb_pwrite.value = 1
+        dut.s_apb_pwdata.value = value
+        dut.s_apb_pstrb.value = 0xF
+        await RisingEdge(dut.clk)
+        if on_cycle:
+            on_cycle(2 * number + 1)
+        dut.s_apb_penable.value = 1
+        await RisingEdge(dut.clk)
+    dut.s_apb_psel.value = 0
+    dut.s_apb_penable.value = 0
+    dut.s_apb_pwrite.value = 0
+    dut.s_apb_pstrb.value = 0
+
+
+# Point, bit and the code of its flip, for points whose transfers stream in every cycle
+REARM_POINTS = {
+    10: (20, 18),  # R data bit 9, R data parity at the pins
+    12: (INJECTED_BIT, bm.FC_ROB_PAR),
+}
+
+
+@cocotb.parametrize(point=list(REARM_POINTS))
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def arm_written_after_a_fire_takes_effect(dut, point):
+    """Two arms two cycles apart while reads stream: the first flips a beat at once, and the
+    second, written in the cycle after that fire or the one after, flips a later beat."""
+    bit, code = REARM_POINTS[point]
+    env = X1Env(dut, seed=120 + point, backpressure=0, gaps=0)
+    env.allow_pin_parity = True
+    env.allowed_faults = {code}
+    await env.start()
+
+    # R is held until the reorder buffer is full, so the beats then leave in every cycle
+    env.r_sink.pause = True
+    for number in range(16):
+        handle = env.read(arid=number % 4, addr=0x30_0000 + 0x400 * number, length=16)
+        handle.allowed_resp = {bm.OKAY, bm.SLVERR}
+        handle.check_data = False
+    await ClockCycles(dut.clk, 600)
+    env.r_sink.pause = False
+
+    def streaming():
+        recent = env.r_beat_cycles[-4:]
+        return len(recent) == 4 and recent[3] - recent[0] == 3 and env.cycle - recent[3] <= 1
+
+    await env.fabric.wait_for(streaming, 2000, "four R beats in four cycles")
+    armed = env.cycle
+    await arm_twice(env, (1 << 31) | (bit << 8) | point)
+    await env.wait_all()
+    await ClockCycles(dut.clk, FAULT_REPORT_LIMIT + 4)
+    flips = [cycle for cycle, seen in env.fault_events if seen == code and cycle >= armed]
+    if len(flips) != 2:
+        env.error(f"{len(flips)} faults {code} after two arms at point {point}, want 2")
+    state = await env.reg_read(bm.REG_STATE)
+    if (state >> 7) & 1:
+        env.error(f"STATE {state:#x} still shows an injection armed")
+    await env.finish()
+
+
+@cocotb.parametrize(release=[0, 1])
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def arm_written_as_r_resumes(dut, release):
+    """Two R arms two cycles apart while RREADY is held low, with RREADY released at the start of
+    the first write or one cycle later. With the later release the first flip is taken a cycle
+    after its arm, so the second arm is written in the cycle in which that fire is reported."""
+    env = X1Env(dut, seed=130 + release, backpressure=0, gaps=0)
+    env.allow_pin_parity = True
+    env.allowed_faults = {18}
+    await env.start()
+
+    env.r_sink.pause = True
+    for number in range(16):
+        handle = env.read(arid=number % 4, addr=0x31_0000 + 0x400 * number, length=16)
+        handle.allowed_resp = {bm.OKAY, bm.SLVERR}
+        handle.check_data = False
+    await ClockCycles(dut.clk, 600)
+    armed = env.cycle
+
+    def resume(cycle):
+        if cycle == release:
+            env.r_sink.pause = False
+
+    await arm_twice(env, (1 << 31) | (20 << 8) | 10, resume)
+    env.r_sink.pause = False
+    await env.wait_all()
+    await ClockCycles(dut.clk, FAULT_REPORT_LIMIT + 4)
+    flips = [cycle for cycle, seen in env.fault_events if seen == 18 and cycle >= armed]
+    if len(flips) != 2:
+        env.error(f"{len(flips)} faults 18 after two arms, want 2")
+    state = await env.reg_read(bm.REG_STATE)
+    if (state >> 7) & 1:
+        env.error(f"STATE {state:#x} still shows an injection armed")
     await env.finish()

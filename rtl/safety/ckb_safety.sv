@@ -3,7 +3,8 @@ module ckb_safety
   import ckb_pkg::*;
 #(
     parameter int unsigned NumSrc = 16,
-    parameter int unsigned NumInj = 8
+    parameter int unsigned NumInj = 8,
+    parameter logic [NumInj-1:0] InjLate = '0  // fires reported a cycle after the transfer
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -57,10 +58,12 @@ module ckb_safety
   ckb_inj_t inj_cur;
   logic wdog_fire;
   logic tmo_fire;
-  logic inj_done;
+  logic fire_now;
+  logic fire_late;
 
   // An arm request is passed on in its own cycle, so a flip armed by a register write acts on a
-  // transfer in the cycle after the write. A fire in that cycle disarms it.
+  // transfer in the cycle after the write. A fire reported in that cycle by a unit that reports a
+  // cycle late belongs to the previous arm, so it must not disarm the new one.
   always_comb begin
     inj_cur = inj_q;
     if (inj_arm_i) begin
@@ -70,12 +73,13 @@ module ckb_safety
     end
   end
 
-  assign tmo_fire = inj_cur.armed && (inj_cur.point == INJ_TMO) && tick_o;
-  assign inj_done = (inj_fire_i != '0) || wdog_fire || tmo_fire;
+  assign tmo_fire  = inj_cur.armed && (inj_cur.point == INJ_TMO) && tick_o;
+  assign fire_now  = ((inj_fire_i & ~InjLate) != '0) || wdog_fire || tmo_fire;
+  assign fire_late = (inj_fire_i & InjLate) != '0;
 
   always_comb begin
     inj_d = inj_cur;
-    if (inj_done) begin
+    if (fire_now || (fire_late && !inj_arm_i)) begin
       inj_d.armed = 1'b0;
     end
   end

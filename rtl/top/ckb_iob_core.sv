@@ -113,6 +113,7 @@ module ckb_iob_core
   localparam int unsigned FeFaults = 6;
   localparam int unsigned NumSrc = FeFaults * NumPorts + 13;
   localparam int unsigned NumInj = NumPorts + 3;
+  localparam logic [NumInj-1:0] InjLate = {{NumPorts{1'b1}}, 3'b010};  // front ends, read engine
 
   // RESET
   logic rst_n;
@@ -286,6 +287,29 @@ module ckb_iob_core
   always_comb begin
     fe_inj = inj;
     fe_inj.armed = inj.armed && !fe_inj_fired;
+  end
+
+  // ENGINE INJECTION
+  // Each engine keeps its flip spent until it sees the flip disarmed. A new arm can be written in
+  // the cycle after a fire, so each engine sees the flip disarmed in the cycle after its own fire,
+  // to clear that flag before the new arm reaches it.
+  ckb_inj_t wr_inj;
+  ckb_inj_t rd_inj;
+  logic wr_inj_fired_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_inj_fired_q <= 1'b0;
+    end else begin
+      wr_inj_fired_q <= inj_fire[0];
+    end
+  end
+
+  always_comb begin
+    wr_inj = inj;
+    wr_inj.armed = inj.armed && !wr_inj_fired_q;
+    rd_inj = inj;
+    rd_inj.armed = inj.armed && !inj_fire[1];
   end
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_inj_yield
@@ -480,7 +504,7 @@ module ckb_iob_core
       .tick_i         (tick),
       .timeout_limit_i(glb_cfg.timeout_limit),
       .fault_o        (wr_fault),
-      .inj_i          (inj),
+      .inj_i          (wr_inj),
       .inj_fire_o     (inj_fire[0]),
       .obs_b_o        (obs_b),
       .obs_merge_o    (obs_merge)
@@ -520,7 +544,7 @@ module ckb_iob_core
       .tick_i         (tick),
       .timeout_limit_i(glb_cfg.timeout_limit),
       .fault_o        (rd_fault),
-      .inj_i          (inj),
+      .inj_i          (rd_inj),
       .inj_fire_o     (inj_fire[1])
   );
 
@@ -628,8 +652,9 @@ module ckb_iob_core
   end
 
   ckb_safety #(
-      .NumSrc(NumSrc),
-      .NumInj(NumInj)
+      .NumSrc (NumSrc),
+      .NumInj (NumInj),
+      .InjLate(InjLate)
   ) u_safety (
       .clk_i        (clk_i),
       .rst_ni       (rst_n),

@@ -40,8 +40,9 @@ module tb_safety;
   logic           [   FaultCodeW-1:0] fault_code;
 
   ckb_safety #(
-      .NumSrc(NumSrc),
-      .NumInj(NumInj)
+      .NumSrc (NumSrc),
+      .NumInj (NumInj),
+      .InjLate(8'b0000_1010)
   ) dut (
       .clk_i        (clk),
       .rst_ni       (rst_n),
@@ -320,6 +321,30 @@ module tb_safety;
     inj_fire = '0;
     #0.1;
     if (inj_armed) fail("fire in the arm cycle did not consume the arm");
+    // a late fire report in the cycle of a new arm belongs to the old arm
+    inj_arm   = 1'b1;
+    inj_point = INJ_R;
+    inj_bit   = 9'd5;
+    step();
+    inj_arm = 1'b0;
+    step(2);
+    inj_fire[3] = 1'b1;
+    inj_arm = 1'b1;
+    inj_point = INJ_B;
+    inj_bit = 9'd1;
+    step();
+    inj_fire = '0;
+    inj_arm  = 1'b0;
+    #0.1;
+    if (!inj_armed || !inj.armed || inj.point != INJ_B || inj.bit_idx != 9'd1)
+      fail("arm written with the late fire report of the previous arm was lost");
+    step(3);
+    if (!inj_armed) fail("arm after a late fire report lost without a fire");
+    inj_fire[1] = 1'b1;
+    step();
+    inj_fire = '0;
+    #0.1;
+    if (inj_armed || inj.armed) fail("late fire of the new arm did not disarm");
     // forced timeout on the next tick
     event_log_cycle.delete();
     event_log_code.delete();
