@@ -86,28 +86,21 @@ module ckb_safety_wdog
                                  (ack_q[wa_dom] == commit_q[wa_dom]));
 
   // B AFTER EVERY ACK
+  // The slot count and link count of the B's slot, each less an ack that arrives in the same cycle
   always_comb begin
     b_cnt = '0;
-    for (int unsigned slot = 0; slot < NumWrSlot; slot++) begin
-      if (b_slot == WrSlotW'(slot)) begin
-        b_cnt = slot_cnt_q[slot];
-      end
-    end
-    if (wa_slot_ok && (wa_slot == b_slot) && (b_cnt != '0)) begin
-      b_cnt = b_cnt - 1'b1;
-    end
-  end
-
-  // The link count of the B's slot, less an ack that arrives in the same cycle
-  always_comb begin
     b_link_cnt = '0;
     for (int unsigned slot = 0; slot < NumWrSlot; slot++) begin
       if (b_slot == WrSlotW'(slot)) begin
+        b_cnt = slot_cnt_q[slot];
         b_link_cnt = link_cnt_q[slot];
         if (wa_slot_ok && (wa_slot == link_slot_q[slot]) && (link_cnt_q[slot] != '0)) begin
           b_link_cnt = link_cnt_q[slot] - 1'b1;
         end
       end
+    end
+    if (wa_slot_ok && (wa_slot == b_slot) && (b_cnt != '0)) begin
+      b_cnt = b_cnt - 1'b1;
     end
   end
 
