@@ -299,7 +299,7 @@ LEN + 1 beats. The line that holds the disagreeing beat and every later line of 
 dropped entry, so a performed burst is answered SLVERR and lines handed on earlier stay written. A
 burst that is not performed keeps its response. The port's W beats can no longer be paired with
 their bursts, so from then on until reset every later line of the port is dropped in the same way
-and no further write of the port reaches the fabric. Only the first disagreement of a port is
+and no further write of the port reaches the fabric, also after a resume. Only the first disagreement of a port is
 reported. A beat whose ``WLAST`` parity is wrong is reported as ``FC_W_PAR`` and its ``WLAST`` is
 not compared, and the beats of a burst with a corrupted ID, LEN or shape byte are never compared.
 

@@ -140,8 +140,9 @@ reasoning or a probe.
   link goes down (rule H11, a condition of use). The bridge shows this only as `FC_WACK_ERR`, not in
   `DOM_FAILED`, and software recovers by a flush and a reset. H11 is tested on the one-port variant
   in per-ID mode only, and the Murphi models leave out H10 and H11.
-- After `FC_WLAST` a port drops every write until reset, also after a resume. `FC_WLAST` is found
-  when a beat is paired with its place in the burst, so it can come more than 16 cycles after the W
+- After `FC_WLAST` a port drops every write until reset, also after a resume, as the specification
+  states, because its W beats can no longer be paired with their bursts. `FC_WLAST` is found when a
+  beat is paired with its place in the burst, so it can come more than 16 cycles after the W
   handshake when W runs ahead of AW.
 - On the four-port variant, a flip armed while several ports present a transfer is tested at the
   top level at point 10 (R) only.
@@ -157,7 +158,9 @@ reasoning or a probe.
   of a read burst accepted before the flush are taken after the resume and return OKAY after that
   burst's SLVERR beats.
 - The ordering watchdog does not check that a B waits for a write-line that has not yet left the
-  bridge. After a forced end the write engine no longer reports write-acks to unknown slots as
+  bridge. It sees a line only when the line leaves, and lines that end unwritten never reach the
+  fabric, so a burst's remaining lines cannot be counted at the boundaries it watches. After a
+  forced end the write engine no longer reports write-acks to unknown slots as
   protocol faults, and a lost link is reported by both the fabric port and the write engine.
 - The write checker counts a line as written when a later line of its domain, merged into the same
   write-line, covers all of its bytes, and its order check skips a line that the home answered with
