@@ -262,6 +262,7 @@ module ckb_safety
   `CKB_ASSERT(a_first_valid, first_q.valid == (status_q != '0))
   `CKB_ASSERT(a_event_sets_status, event_q |-> status_q[code_q])
   `CKB_ASSERT(a_forced_end_sticky, forced_end_q |=> forced_end_q)
+  `CKB_ASSERT(a_arm_kept, inj_arm_i && !fire_now |=> inj_q.armed)
   `CKB_ASSERT_KNOWN(a_outputs_known, {fault_irq_o, fault_fatal_o, fault_event_o, inj_q.armed})
 
 endmodule

@@ -767,5 +767,7 @@ module ckb_iob_core
               1'b1)
   `CKB_ASSERT(a_one_port_fire, $onehot0(inj_fire[3+:NumPorts]), clk_i, rst_n)
   `CKB_ASSERT(a_no_fire_after_fire, fe_inj_fired |=> !fe_inj_fired, clk_i, rst_n)
+  `CKB_ASSERT(a_wr_fire_once, inj_fire[0] |=> !inj_fire[0], clk_i, rst_n)
+  `CKB_ASSERT(a_rd_fire_once, inj_fire[1] |=> !inj_fire[1], clk_i, rst_n)
 
 endmodule
