@@ -178,10 +178,10 @@ included, when ``FAULT_STATUS`` becomes zero.
 transfer and its parity at that point. Point 15 is reserved and must not be used. Writing 1 to bit 31
 with byte lane 3 strobed arms a one-shot flip with the point and bit in the register after that
 write, so one write can set all three. Bit 31 reads 1 while the flip is armed and 0 once it has
-acted. Writing 0 to bit 31 does not disarm it. A flip is normally taken by a transfer from the cycle
-after the write. An arm written in the cycle in which the previous flip acts is kept, but its flip
-can be taken one cycle later than that, because the units that report a flip a cycle late must
-first see the previous one disarmed.
+acted. Writing 0 to bit 31 does not disarm it. A flip can act on a transfer from the cycle after the
+write. An arm written in the cycle in which the previous flip acts is kept, but a transfer in the
+cycle after that write may pass unchanged, so its flip acts on the next transfer from the second
+cycle after the write.
 
 ``DOM_FAILED_LO`` and ``DOM_FAILED_HI`` hold the failed flag of each ordering domain, numbered as
 under Ordering domains. Writing 1 to a bit clears that domain's flag.
