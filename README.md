@@ -145,7 +145,9 @@ reasoning or a probe.
   beat is paired with its place in the burst, so it can come more than 16 cycles after the W
   handshake when W runs ahead of AW.
 - On the four-port variant, a flip armed while several ports present a transfer is tested at the
-  top level at point 10 (R) only.
+  top level at point 10 (R) only. An arm written in the cycle after a flip is tested at the top
+  level at points 10 and 12 on the one-port variant. At point 11 (write buffer) it rests on
+  reasoning, because the write buffer is read only at commits, whose cycles the test cannot set.
 - Merged partial-line streams on one ID run at about 0.25 of 32 bytes per cycle, against 0.455 for
   the same writes without merging. The specification states no rate for them.
 - Four ports share one reorder-buffer read per cycle, so with three or four ports reading full lines
