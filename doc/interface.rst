@@ -299,7 +299,7 @@ LEN + 1 beats. The line that holds the disagreeing beat and every later line of 
 dropped entry, so a performed burst is answered SLVERR and lines handed on earlier stay written. A
 burst that is not performed keeps its response. The port's W beats can no longer be paired with
 their bursts, so from then on until reset every later line of the port is dropped in the same way
-and no further write of the port reaches the fabric. Only the first disagreement of a port is
+and no further write of the port reaches the fabric, also after a resume. Only the first disagreement of a port is
 reported. A beat whose ``WLAST`` parity is wrong is reported as ``FC_W_PAR`` and its ``WLAST`` is
 not compared, and the beats of a burst with a corrupted ID, LEN or shape byte are never compared.
 
@@ -974,8 +974,8 @@ parity is wrong reports ``FC_R_HDR_PAR`` alone, because its response cannot be t
 after the status was last all clear is recorded with its code and index (tracker, slot or port). In a
 cycle with several faults every status bit is set and the fault of the lowest-numbered source is
 reported on ``fault_code_o``. The others set only their status bits. The sources are numbered in
-this order: per port, its AW, W, AR, B or R egress and WLAST checks; then the write engine, the read
-engine, the fabric port, the controller, the watchdog and a forced timeout.
+this order: per port, its AW, W, AR, B egress, R egress and WLAST checks; then the write engine,
+the read engine, the fabric port, the controller, the watchdog and a forced timeout.
 
 Timeouts count in ticks of a free-running prescaler of ``TICK_DIV`` cycles. A grant, write-ack or
 read data still missing after ``TIMEOUT`` ticks is a fatal timeout. The detection time therefore

@@ -233,10 +233,10 @@ names are given without their ``test_`` prefix, and the unit benches by their fo
        write_ack_to_an_unknown_slot_is_a_protocol_fault, credit_past_64_is_a_protocol_fault
      - none
      - fab, rd, wr proto
-   * - error injection through ``INJ_CTRL``
+   * - error injection through ``INJ_CTRL``, and an arm written just after a fire
      - ``x1_inject``, ``x1_errors`` injection_register_flips_w
      - ``x4_inject``, with several ports at points 0 to 2, 9 and 10 in one_flip_when_ports_tie
-     - fe, fab
+     - fe, fab, safety
    * - shadow and active configuration, apply status (Reconfiguration)
      - ``x1_config``
      - ``x4_config``, ``x4_ports`` apply_adds_ports_to_a_running_transfer, ``x4_corner``
@@ -300,8 +300,9 @@ The specification lists the outcome wherever two requests can meet on one addres
    * - ``CMD.apply`` and a flush in the same cycle
      - ``x1_config`` apply_and_flush_in_one_write, ``x4_corner`` apply_and_flush_in_one_write
    * - several faults in one cycle
-     - safety bench. ``x4_corner`` w_parity_after_committed_lines raises faults on four ports a few
-       cycles apart
+     - safety bench. The front-end bench sends B and R egress faults in the same cycles, with a B
+       fault every second cycle. ``x4_corner`` w_parity_after_committed_lines raises faults on four
+       ports a few cycles apart
 
 Corner cases of the requirements
 --------------------------------

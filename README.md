@@ -140,14 +140,14 @@ reasoning or a probe.
   link goes down (rule H11, a condition of use). The bridge shows this only as `FC_WACK_ERR`, not in
   `DOM_FAILED`, and software recovers by a flush and a reset. H11 is tested on the one-port variant
   in per-ID mode only, and the Murphi models leave out H10 and H11.
-- After `FC_WLAST` a port drops every write until reset, also after a resume. `FC_WLAST` is found
-  when a beat is paired with its place in the burst, so it can come more than 16 cycles after the W
+- After `FC_WLAST` a port drops every write until reset, also after a resume, as the specification
+  states, because its W beats can no longer be paired with their bursts. `FC_WLAST` is found when a
+  beat is paired with its place in the burst, so it can come more than 16 cycles after the W
   handshake when W runs ahead of AW.
 - On the four-port variant, a flip armed while several ports present a transfer is tested at the
-  top level at point 10 (R) only. An `INJ_CTRL` arm written in the cycle after a fire is lost,
-  because the disarm of that fire overrides it.
-- A B fault and an R fault share one fault source per port with a one-deep wait, so an R fault can
-  be lost if B faults arrive in two consecutive cycles (found by reading the RTL, not tested).
+  top level at point 10 (R) only. An arm written in the cycle after a flip is tested at the top
+  level at points 10 and 12 on the one-port variant. At point 11 (write buffer) it rests on
+  reasoning, because the write buffer is read only at commits, whose cycles the test cannot set.
 - Merged partial-line streams on one ID run at about 0.25 of 32 bytes per cycle, against 0.455 for
   the same writes without merging. The specification states no rate for them.
 - Four ports share one reorder-buffer read per cycle, so with three or four ports reading full lines
@@ -160,7 +160,9 @@ reasoning or a probe.
   of a read burst accepted before the flush are taken after the resume and return OKAY after that
   burst's SLVERR beats.
 - The ordering watchdog does not check that a B waits for a write-line that has not yet left the
-  bridge. After a forced end the write engine no longer reports write-acks to unknown slots as
+  bridge. It sees a line only when the line leaves, and lines that end unwritten never reach the
+  fabric, so a burst's remaining lines cannot be counted at the boundaries it watches. After a
+  forced end the write engine no longer reports write-acks to unknown slots as
   protocol faults, and a lost link is reported by both the fabric port and the write engine.
 - The write checker counts a line as written when a later line of its domain, merged into the same
   write-line, covers all of its bytes, and its order check skips a line that the home answered with
