@@ -4,7 +4,7 @@ from cocotb.triggers import ClockCycles
 from dv.env.env_x4 import PORTS, X4Env
 from dv.env.fabric import FlitLog
 from dv.model import bridge as bm
-from dv.model.flit import OP_GRANT, OP_RELEASE, OP_WR_LINE
+from dv.model.flit import OP_GRANT, OP_RELEASE, OP_WR_ACK, OP_WR_LINE
 
 INJECTED_BIT = 3
 BEATS_PER_LINE = 4
@@ -131,6 +131,12 @@ B_HEADER_PARITY_BIT = 6  # over the BID byte, so BID and BRESP stay intact at th
 R_HEADER_BITS = 9  # ID (4), response (2), last, header parity (2)
 R_DATA_BIT = R_HEADER_BITS + 12
 
+# Points 9 and 10 lie at the entry of the port's output buffer, so the flip takes the first B or
+# R beat that enters after the arm, behind the ones already held there.
+OUT_BUFFER = 2
+SETTLE_CYCLES = 40
+DAT_BEATS_PER_LINE = 2
+
 
 async def arm(env, point, bit):
     await env.reg_write(bm.REG_INJ_CTRL, (1 << 31) | (bit << 8) | point)
@@ -231,26 +237,69 @@ def hold_all(env, channel, value):
     env._set_pauses()
 
 
+async def settle(env, answered, what):
+    """Wait for the home's last answer and then some cycles, so that each transfer has reached its
+    port's output buffer or waits right behind it."""
+    await env.fabric.wait_for(answered, 3000, what)
+    await env.fabric.wait_idle()
+    await ClockCycles(env.dut.clk, SETTLE_CYCLES)
+
+
+def dat_in_beats(flits, line):
+    return sum(1 for _, channel, seen in flits.flits if channel == "dati" and seen[0].line == line)
+
+
+def tie_at_buffer(env, ports, cycles, marks, held, total, what):
+    """Handshake cycle of each port's first transfer behind the full output buffer.
+
+    Nothing may leave while ready is held low, and each port must then pass total transfers, so
+    that exactly OUT_BUFFER of them are ahead of the one that entered the buffer after the arm.
+    """
+    ahead = {port: len(cycles(port)) - marks[port] for port in ports}
+    if held != {port: 0 for port in ports} or ahead != {port: total for port in ports}:
+        env.error(f"{what}: transfers per port {held} while held and {ahead} in all, "
+                  f"0 and {total} expected")
+        return None
+    entered = {port: cycles(port)[marks[port] + OUT_BUFFER] for port in ports}
+    if not same_cycle(env, entered, what):
+        return None
+    env.log.info("%s: transfer %d of every port handed over at cycle %d", what, OUT_BUFFER,
+                 entered[min(ports)])
+    return entered
+
+
 async def tie_b(env, ports, base):
     lowest = min(ports)
     what = f"point 9, ports {ports}"
     env.allow_pin_parity = True
     hold_all(env, "b", True)
-    for port in ports:
-        env.write(awid=2, addr=base(port), length=BEATS_PER_LINE, port=port)
-    await hold_until_valid(env, ports, "b")
     marks = {port: len(env.ports[port].b_cycles) for port in ports}
+
+    # Two B's fill each buffer and a third waits behind them
+    flits = FlitLog(env.fabric)
+    lines = {(port, number): base(port) + number * bm.LINE_BYTES for port in ports
+             for number in range(OUT_BUFFER + 1)}
+    for (port, _), line in lines.items():
+        env.write(awid=2, addr=line, length=BEATS_PER_LINE, port=port)
+    await hold_until_valid(env, ports, "b")
+    await settle(env, lambda: all(flits.messages("rsp", OP_WR_ACK, line)
+                                  for line in lines.values()), f"the write-acks of {what}")
+    held = {port: len(env.ports[port].b_cycles) - marks[port] for port in ports}
     armed = await arm(env, 9, B_HEADER_PARITY_BIT)
     hold_all(env, "b", False)
     await env.wait_all()
-    same_cycle(env, {port: env.ports[port].b_cycles[marks[port]] for port in ports}, what)
+
+    entered = tie_at_buffer(env, ports, lambda port: env.ports[port].b_cycles, marks, held,
+                            OUT_BUFFER + 1, what)
     flipped = {port: env.ports[port].b_par_bad_cycles for port in range(PORTS)
                if env.ports[port].b_par_bad_cycles}
-    expected = {lowest: [env.ports[lowest].b_cycles[marks[lowest]]]}
-    if flipped != expected:
-        env.error(f"{what}: B handshakes with a wrong header parity {flipped}, {expected} expected")
+    if entered is not None:
+        expected = {lowest: [entered[lowest]]}
+        if flipped != expected:
+            env.error(f"{what}: B handshakes with a wrong header parity {flipped}, {expected} "
+                      f"expected")
+        env.expect_fault(FC_B_EGR_PAR, entered[lowest])
     await check_one_fault(env, FC_B_EGR_PAR, armed, lowest, what)
-    env.expect_fault(FC_B_EGR_PAR, expected[lowest][0])
     if int(env.dut.fault_fatal_o.value) != 1:
         env.error(f"{what}: fault_fatal_o is low after the B header fault")
 
@@ -259,6 +308,10 @@ async def tie_r(env, ports, base):
     lowest = min(ports)
     what = f"point 10, ports {ports}"
     hold_all(env, "r", True)
+    marks = {port: len(env.ports[port].r_beat_cycles) for port in ports}
+
+    # Beats 0 and 1 fill each buffer and beat 2 waits behind them
+    flits = FlitLog(env.fabric)
     handles = {}
     for port in ports:
         handle = env.read(arid=2, addr=base(port), length=BEATS_PER_LINE, port=port)
@@ -266,11 +319,15 @@ async def tie_r(env, ports, base):
         handle.bad_parity_ok = True
         handles[port] = handle
     await hold_until_valid(env, ports, "r")
-    marks = {port: len(env.ports[port].r_beat_cycles) for port in ports}
+    await settle(env, lambda: all(dat_in_beats(flits, base(port)) == DAT_BEATS_PER_LINE
+                                  for port in ports), f"the read data of {what}")
+    held = {port: len(env.ports[port].r_beat_cycles) - marks[port] for port in ports}
     armed = await arm(env, 10, R_DATA_BIT)
     hold_all(env, "r", False)
     await env.wait_all()
-    same_cycle(env, {port: env.ports[port].r_beat_cycles[marks[port]] for port in ports}, what)
+
+    entered = tie_at_buffer(env, ports, lambda port: env.ports[port].r_beat_cycles, marks, held,
+                            BEATS_PER_LINE, what)
     flipped = []
     for port, handle in handles.items():
         for index, data in enumerate(handle.rdata):
@@ -278,11 +335,12 @@ async def tie_r(env, ports, base):
             diff = data ^ sum(byte << (8 * lane) for lane, byte in lanes.items())
             if diff:
                 flipped.append((port, index, hex(diff)))
-    if flipped != [(lowest, 0, hex(1 << (R_DATA_BIT - R_HEADER_BITS)))]:
-        env.error(f"{what}: R beats changed (port, beat, bits) {flipped}, beat 0 of port "
-                  f"{lowest} expected")
+    if flipped != [(lowest, OUT_BUFFER, hex(1 << (R_DATA_BIT - R_HEADER_BITS)))]:
+        env.error(f"{what}: R beats changed (port, beat, bits) {flipped}, beat {OUT_BUFFER} of "
+                  f"port {lowest} expected")
+    if entered is not None:
+        env.expect_fault(FC_R_DATA_PAR, entered[lowest])
     await check_one_fault(env, FC_R_DATA_PAR, armed, lowest, what)
-    env.expect_fault(FC_R_DATA_PAR, env.ports[lowest].r_beat_cycles[marks[lowest]])
 
 
 TIES = {0: tie_aw, 1: tie_w, 2: tie_ar, 9: tie_b, 10: tie_r}
