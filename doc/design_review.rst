@@ -251,6 +251,17 @@ detect the case, before the fix.
        lowest-numbered one. The armed state seen by the ports drops in the cycle after any port
        fires. Both terms come from registered state.
      - ``test_x4_rpar`` one_flip_with_reads_on_every_port, ``test_x4_inject``
+   * - C6. Several ports each hold a B or an R beat on the pins with BREADY or RREADY low, a flip
+       is armed at point 9 or 10, and ready rises on every port in one cycle. At point 9 no B
+       changed and the flip stayed armed. At point 10 beat 2 of the lowest port's read changed.
+       The specification did not say where the two points lie relative to the port's output
+       buffer.
+     - low
+     - The specification places points 9 and 10 at the entry of the port's two-entry output
+       buffer, because AXI requires a transfer shown on the pins to stay stable until its
+       handshake. The flip acts on the first B or R beat that enters after the arm. The test now
+       ties the ports at that entry.
+     - ``test_x4_inject`` one_flip_when_ports_tie, points 9 and 10
 
 Protocol models
 ---------------

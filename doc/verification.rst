@@ -601,10 +601,13 @@ Not covered
   state.
 - Every H11 refusal in the tests is started by a write-ack error that the home model injects. On
   the four-port variant none is started by a DAT out parity error (H10).
-- ``x4_inject`` one_flip_when_ports_tie makes several ports present their transfer in one cycle at
-  the pins. At points 9 and 10 the transfers wait there for BREADY or RREADY when the flip is
-  armed, and the test fails (``dv/known_failures.txt``). A tie inside the bridge, where the
-  ports' transfers pass the point in one cycle, cannot be steered from the pins.
+- ``x4_inject`` one_flip_when_ports_tie makes several ports reach the armed point in one cycle.
+  Points 9 and 10 lie at the entry of the port's output buffer, which the pins do not show. The
+  test fills each buffer with two B's or R beats while ready is held low, waits until the home has
+  answered everything and 40 more cycles, arms the flip and raises ready on every port in one
+  cycle. The tie is then inferred from the pins, where the third transfer of every port must be
+  handed over in one cycle with exactly two ahead of it. A tie of transfers that reach empty
+  buffers in one cycle under traffic is not steered.
 - The merge tests judge the end of a merge window from the pins. A tracker's final attempt is
   taken to start at its final get-ownership, so a merge between its last give-up and that request
   is not flagged. The merge tests run on the one-port variant only.
