@@ -255,9 +255,9 @@ def tie_at_buffer(env, ports, cycles, marks, held, total, what):
     Nothing may leave while ready is held low, and each port must then pass total transfers, so
     that exactly OUT_BUFFER of them are ahead of the one that entered the buffer after the arm.
     """
-    ahead = {port: len(cycles(port)) - marks[port] for port in ports}
-    if held != {port: 0 for port in ports} or ahead != {port: total for port in ports}:
-        env.error(f"{what}: transfers per port {held} while held and {ahead} in all, "
+    passed = {port: len(cycles(port)) - marks[port] for port in ports}
+    if held != {port: 0 for port in ports} or passed != {port: total for port in ports}:
+        env.error(f"{what}: transfers per port {held} while held and {passed} in all, "
                   f"0 and {total} expected")
         return None
     entered = {port: cycles(port)[marks[port] + OUT_BUFFER] for port in ports}
