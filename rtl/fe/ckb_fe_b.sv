@@ -59,7 +59,7 @@ module ckb_fe_b
   // PARITY AND INJECTION
   assign hdr.id = IdW'(b_id_i);
   assign hdr.resp = b_resp_i;
-  assign hdr.par = {odd_par8(8'(b_resp_i)), odd_par8(8'(hdr.id))};
+  assign hdr.par = {odd_par8(8'(b_resp_i)), odd_par8(8'(IdW'(b_id_i)))};
 
   assign inj_live = inj_i.armed && (inj_i.point == INJ_B) && !inj_fired_q;
   assign inj_hit = inj_live && !inj_yield_i;
