@@ -130,14 +130,27 @@ module ckb_rd
   // FLUSH MARK
   // A piece taken from the start of a flush ends SLVERR without a read-once. The front end can
   // still deliver pieces of bursts taken before the flush after this engine has reported the flush
-  // done, and the safe state must not reach the fabric.
-  ckb_rline_t taken;
+  // done, and the safe state must not reach the fabric. The rest of a burst so marked is marked
+  // too, also when taken after resume, so that no OKAY beat follows data replaced by SLVERR.
+  ckb_rline_t                taken;
+  logic                      piece_flushed;
+  logic       [NumPorts-1:0] burst_flushed_q;  // current burst of the port had a piece marked
+
+  assign piece_flushed = flush_q || (!piece.first && burst_flushed_q[piece_port_idx(piece.port)]);
 
   always_comb begin
     taken = piece;
-    if (flush_q && !piece.err) begin
+    if (piece_flushed && !piece.err) begin
       taken.err  = 1'b1;
       taken.resp = AXI_RESP_SLVERR;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      burst_flushed_q <= '0;
+    end else if (piece_take) begin
+      burst_flushed_q[piece_port_idx(piece.port)] <= piece_flushed;
     end
   end
 
@@ -555,11 +568,14 @@ module ckb_rd
   `CKB_ASSERT(a_slot_first, piece_take && piece.first |-> !slot_busy_q[slot_free_idx])
   `CKB_ASSERT(a_slot_open, piece_take && !piece.first |-> slot_busy_q[piece_slot])
   `CKB_ASSERT(a_no_issue_in_flush, flush_q |-> !issue_push)
+  `CKB_ASSERT(a_mark_from_flush,
+              ((burst_flushed_q & ~$past(burst_flushed_q)) != '0) |-> $past(flush_q))
   `CKB_ASSERT(a_read_port_in_range, read_any |-> (32'(read_port) < NumPorts))
   `CKB_ASSERT_KNOWN(a_out_known, {r_valid_o, acq_valid_o, fault_o[0].valid, fault_o[1].valid})
   `CKB_COVER(c_row_reuse, beat_issue[0] && !beat_read[0] && !beat_info[0].zero)
   `CKB_COVER(c_read_contention, $countones(read_req) > 1)
   `CKB_COVER(c_inject, inj_take)
+  `CKB_COVER(c_mark_after_resume, piece_take && !flush_q && piece_flushed && !piece.err)
   // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -883,6 +883,34 @@ module tb_rd_env
     flush = 1'b0;
   endtask
 
+  // A burst whose first pieces end SLVERR in a flush keeps ending SLVERR after the flush, while
+  // its later pieces wait for trackers behind held R beats. A burst begun after the flush is read.
+  task automatic resume_mark_phase();
+    int unsigned sent;
+    r_ready_pct = 0;
+    for (int unsigned b = 0; b < NumTrk - 2; b++) begin
+      make_piece(rand_range(0, NumPorts - 1), rand_range(1, IdsPerPort - 1), 1'b1, 1'b1, 1'b0,
+                 AXI_RESP_OKAY, SHAPE_LINE, 1'b0);
+    end
+    while (pieces.size() != 0) @(posedge clk);
+    repeat (400) @(posedge clk);
+    flush = 1'b1;
+    sent  = acq_count;
+    for (int unsigned i = 0; i < 6; i++) begin
+      make_piece(0, 0, i == 0, i == 5, 1'b1, AXI_RESP_SLVERR, SHAPE_LINE, 1'b0);
+      pieces[$].err  = 1'b0;
+      pieces[$].resp = AXI_RESP_OKAY;
+    end
+    repeat (40) @(posedge clk);
+    flush = 1'b0;
+    repeat (40) @(posedge clk);
+    check_count("read-onces of a burst marked in a flush", acq_count - sent, 0);
+    make_piece(0, 0, 1'b1, 1'b1, 1'b0, AXI_RESP_OKAY, SHAPE_LINE, 1'b0);
+    r_ready_pct = 85;
+    drain("burst marked in a flush, taken after it");
+    check_count("read-onces after the flush", acq_count - sent, 1);
+  endtask
+
   // SEQUENCE
   initial begin
     done_o = 1'b0;
@@ -923,6 +951,7 @@ module tb_rd_env
     check_count("unexpected timeouts", timeout_faults, 0);
     force_traffic_phase();
     flush_mark_phase();
+    resume_mark_phase();
     capacity_phase();
     reset_phase();
 
