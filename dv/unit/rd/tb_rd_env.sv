@@ -283,7 +283,12 @@ module tb_rd_env
   endtask
 
   // PIECE DRIVER
+  int unsigned pieces_taken = 0;
+
   always @(posedge clk) begin
+    if (rline_valid && rline_ready) begin
+      pieces_taken++;
+    end
     if (!rst_n) begin
       rline_valid <= 1'b0;
     end else if (!rline_valid || rline_ready) begin
@@ -887,6 +892,8 @@ module tb_rd_env
   // its later pieces wait for trackers behind held R beats. A burst begun after the flush is read.
   task automatic resume_mark_phase();
     int unsigned sent;
+    int unsigned taken_before;
+    int unsigned taken_in_flush;
     r_ready_pct = 0;
     for (int unsigned b = 0; b < NumTrk - 2; b++) begin
       make_piece(rand_range(0, NumPorts - 1), rand_range(1, IdsPerPort - 1), 1'b1, 1'b1, 1'b0,
@@ -895,19 +902,28 @@ module tb_rd_env
     while (pieces.size() != 0) @(posedge clk);
     repeat (400) @(posedge clk);
     flush = 1'b1;
-    sent  = acq_count;
-    for (int unsigned i = 0; i < 6; i++) begin
-      make_piece(0, 0, i == 0, i == 5, 1'b1, AXI_RESP_SLVERR, SHAPE_LINE, 1'b0);
+    sent = acq_count;
+    taken_before = pieces_taken;
+    for (int unsigned i = 0; i < 24; i++) begin
+      make_piece(0, 0, i == 0, i == 23, 1'b1, AXI_RESP_SLVERR, SHAPE_LINE, 1'b0);
       pieces[$].err  = 1'b0;
       pieces[$].resp = AXI_RESP_OKAY;
     end
     repeat (40) @(posedge clk);
     flush = 1'b0;
+    taken_in_flush = pieces_taken - taken_before;
+    if (taken_in_flush == 0 || taken_in_flush >= 24) begin
+      $error("%0d of 24 pieces taken in the flush, so the burst does not span its end",
+             taken_in_flush);
+      errors++;
+    end
     repeat (40) @(posedge clk);
     check_count("read-onces of a burst marked in a flush", acq_count - sent, 0);
     make_piece(0, 0, 1'b1, 1'b1, 1'b0, AXI_RESP_OKAY, SHAPE_LINE, 1'b0);
     r_ready_pct = 85;
     drain("burst marked in a flush, taken after it");
+    $display("tb_rd: %0d ports: %0d of 24 pieces of the marked burst taken in the flush",
+             NumPorts, taken_in_flush);
     check_count("read-onces after the flush", acq_count - sent, 1);
   endtask
 
