@@ -435,8 +435,8 @@ Four-port tests
        answered, so the flush neither ends nor errors them.
      - high
      - From the start of a flush until resume a cap of 0 acts as 1 in the port arbiter. A read
-       piece that the arbiter sends in that time ends SLVERR without a read-once, because with a
-       small cap it can leave after the read engine has reported the flush done.
+       piece that it lets through can reach the read engine after the engine has reported the flush
+       done, and the engine ends it SLVERR without a read-once (O1).
      - ``test_x4_corner`` zero_cap_then_flush (each of the four caps), unit test ``port_arb``
        (zero-cap phases)
    * - F2. Verilator stopped at the burst table's B stability check of port 3 while BREADY was
@@ -475,6 +475,17 @@ One-port tests
      - A piece that waits for a tracker no longer holds the flush open, because it will end SLVERR
        without fabric traffic. Only read trackers that wait for data do.
      - ``test_x1_rdflush`` flush_with_rready_held_low, unit test ``rd`` (flush pieces phase)
+   * - O3. A 64-line read burst while the master holds RREADY low through the flush, the safe state
+       and resume. Pieces taken in the flush end SLVERR until every tracker is busy, and the rest
+       of the burst takes trackers after resume and returns OKAY after those SLVERR beats. On the
+       four-port variant the port arbiter also marked the pieces it sent in the flush, so a first
+       piece sent just before resume would end SLVERR and the rest of its burst OKAY (found by
+       reading the RTL).
+     - high
+     - The read engine keeps one mark per port for the burst being taken. Once a piece of a burst
+       ends SLVERR in a flush, every later piece of it ends SLVERR, also after resume. The port
+       arbiter no longer marks pieces, so a burst that reaches the engine after resume is read.
+     - ``test_x1_rdresume``, ``test_x4_rdresume``, unit test ``rd`` (marked burst phase)
 
 Throughput review
 -----------------

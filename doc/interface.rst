@@ -1126,7 +1126,9 @@ A fatal fault or ``CMD.flush`` starts a flush:
    piece back, until after the flush is complete. Such a burst can return OKAY beats and then
    SLVERR beats, but never OKAY beats after them. Once a piece of a burst has ended SLVERR in this
    way, every later piece of that burst also ends SLVERR without a read-once, even if it takes its
-   tracker after resume, because a burst whose data was partly replaced cannot be trusted.
+   tracker after resume, because a burst whose data was partly replaced cannot be trusted. A
+   burst accepted before the flush whose first piece takes its tracker after resume is read
+   normally.
 2. Trackers that have not committed end without writing. Owned lines are released, outstanding
    get-ownerships are released once granted, and lines not yet requested are dropped. Committed lines
    wait for their write-ack and read trackers wait for their data. Releases and write-lines waiting

@@ -208,18 +208,7 @@ module ckb_port_arb
   end
 
   // READ OUTPUT SLICE
-  // A piece sent from a flush until resume ends SLVERR without a read-once. It may leave after
-  // the read engine has reported the flush done, and the safe state sends nothing to the fabric.
-  ckb_rline_t rd_piece;
-
-  always_comb begin
-    rd_piece = fe_rline_i[rd_gnt_idx];
-    if (flush_i && !rd_piece.err) begin
-      rd_piece.err  = 1'b1;
-      rd_piece.resp = AXI_RESP_SLVERR;
-    end
-  end
-
+  // The read engine marks the pieces of a flush, so they pass here unchanged.
   ckb_skid #(
       .Width($bits(ckb_rline_t))
   ) u_rd_out (
@@ -227,7 +216,7 @@ module ckb_port_arb
       .rst_ni     (rst_ni),
       .in_valid_i (rd_gnt_valid),
       .in_ready_o (rd_out_ready),
-      .in_data_i  (rd_piece),
+      .in_data_i  (fe_rline_i[rd_gnt_idx]),
       .out_valid_o(rline_valid_o),
       .out_ready_i(rline_ready_i),
       .out_data_o (rline_o)

@@ -162,13 +162,7 @@ module tb_port_arb;
         fe_wline_valid[p] <= 1'b0;
       end
       if (fe_rline_valid[p] && fe_rline_ready[p]) begin
-        ckb_rline_t piece;
-        piece = fe_rline[p];
-        if (flush && !piece.err) begin
-          piece.err  = 1'b1;
-          piece.resp = AXI_RESP_SLVERR;
-        end
-        rd_exp[p].push_back(piece);
+        rd_exp[p].push_back(fe_rline[p]);
         fe_rline_valid[p] <= 1'b0;
       end
     end
