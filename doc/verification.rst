@@ -345,6 +345,12 @@ that its collision was reached before it checks the outcome.
      - every bit of injection points 0 to 12
    * - ``x1_rdflush``
      - read bursts taken as a flush starts, behind busy trackers and behind a low RREADY
+   * - ``x1_rdresume``, ``x4_rdresume``
+     - read bursts longer than the free trackers with RREADY low through the flush, the safe state
+       and resume, where no piece may return OKAY after a piece of its burst ended SLVERR
+   * - ``x4_rdrate``
+     - full-line reads on three and four ports, streamed from the home and drained from a full
+       reorder buffer, with the beats per cycle of each port logged
    * - ``x1_checks``, ``x4_checks``
      - WLAST early and missing in traffic, and heavy same-line merging with the watchdog silent
    * - ``x1_cover``, ``x4_cover``
