@@ -171,13 +171,26 @@ module ckb_safety_wdog
       (merge_q.new_slot < WrSlotW'(NumWrSlot));
 
   // Write-lines of one slot are acknowledged in order, so the link waits for every ack of the newer
-  // slot that is due once its write-line has left.
+  // slot that is due once its write-line has left. The count is picked from the register and then
+  // updated as for the slot itself, to keep the ack compare out of the pick.
+  logic [SlotCntW-1:0] wl_cnt_now;
+
   always_comb begin
-    wl_cnt_next = '0;
+    wl_cnt_now = '0;
     for (int unsigned slot = 0; slot < NumWrSlot; slot++) begin
       if (wl_slot == WrSlotW'(slot)) begin
-        wl_cnt_next = slot_cnt_d[slot];
+        wl_cnt_now = slot_cnt_q[slot];
       end
+    end
+  end
+
+  always_comb begin
+    if (b_slot_ok && (b_slot == wl_slot)) begin
+      wl_cnt_next = '0;
+    end else if (wa_slot_ok && (wa_slot == wl_slot) && (wl_cnt_now != '0)) begin
+      wl_cnt_next = wl_cnt_now;
+    end else begin
+      wl_cnt_next = wl_cnt_now + 1'b1;
     end
   end
 
