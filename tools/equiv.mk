@@ -18,3 +18,29 @@ equiv_netlist = tools/equiv.sh --work $(1) --top $(2) --files $(3) --netlist $(4
 equiv_netlists = tools/equiv.sh --work $(1) --top $(2) --golden $(3) --netlist $(4) \
   $(if $(strip $(7)),--ignore "$(strip $(7))") --clock $(5) --reset none --reset-cycles 0 \
   --wall $(EQUIV_WALL_S) --threads $(EQUIV_THREADS) --rss $(EQUIV_RSS_GB) $(addprefix --lib ,$(6))
+
+# A kept module of a netlist with kept hierarchy gets a budget of its own
+EQUIV_UNIT_WALL_S ?= 3600
+
+# $(call equiv_boxed_reference,WORK,MODULE,PARAMETERS,FILELIST,NETLIST,LIBS,BOXES)
+# Only the reference of MODULE at PARAMETERS (NAME=VALUE ..), with the modules BOXES left as boxes
+# named by their parameters.
+equiv_boxed_reference = tools/equiv.sh --work $(1) --top $(2) --param "$(3)" --files $(4) \
+  --netlist $(5) --box "$(7)" --apart --reference-only --clock none --reset none --reset-cycles 0 \
+  --wall $(EQUIV_WALL_S) --threads $(EQUIV_THREADS) --rss $(EQUIV_RSS_GB) $(addprefix --lib ,$(6))
+
+# $(call equiv_boxed,WORK,MODULE,PARAMETERS,FILELIST,NETLIST,NETLIST_MODULE,CLOCK,RESET,LIBS,BOXES)
+# NETLIST_MODULE against the RTL of MODULE at PARAMETERS, with the instances of BOXES in both
+# compared at their pins. RESET (NAME=LEVEL) is held for EQUIV_RESET_CYCLES, or with none the proof
+# runs from power-up.
+equiv_boxed = tools/equiv.sh --work $(1) --top $(2) --param "$(3)" --files $(4) --netlist $(5) \
+  --netlist-top $(6) --box "$(10)" --apart --clock $(7) --reset $(8) \
+  --reset-cycles $(if $(filter none,$(8)),0,$(EQUIV_RESET_CYCLES)) --wall $(EQUIV_UNIT_WALL_S) \
+  --threads $(EQUIV_THREADS) --rss $(EQUIV_RSS_GB) $(addprefix --lib ,$(9))
+
+# $(call equiv_resynth,WORK,TOP,GOLDEN,NETLIST,CLOCK,RESET,LIBS)
+# NETLIST against GOLDEN, two syntheses of one design that need not keep the same registers, after
+# RESET is held for EQUIV_RESET_CYCLES.
+equiv_resynth = tools/equiv.sh --work $(1) --top $(2) --golden $(3) --netlist $(4) --free-registers \
+  --clock $(5) --reset $(6) --reset-cycles $(EQUIV_RESET_CYCLES) --wall $(EQUIV_WALL_S) \
+  --threads $(EQUIV_THREADS) --rss $(EQUIV_RSS_GB) $(addprefix --lib ,$(7))

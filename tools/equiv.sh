@@ -1,7 +1,11 @@
 #!/bin/bash
 # Usage: equiv.sh --work DIR --top T --files F.f --netlist N [--stages DIR] [--ignore CELLS]
-#   --clock C --reset NAME=LEVEL --reset-cycles N --wall S --threads N --rss GB --lib L [--lib L..]
-#   With --golden NETLIST in place of --files, the two netlists are compared register by register.
+#   --clock C --reset NAME=LEVEL|none --reset-cycles N --wall S --threads N --rss GB --lib L [--lib L..]
+#   [--netlist-top M] [--param 'NAME=VALUE ..'] [--box 'MODULE ..'] [--apart] [--reference-only]
+#   With --box, boxes are named by their parameters (box__hash, listed in WORK/in/ref.v.boxes).
+#   --reference-only stops once the reference is written.
+#   With --golden NETLIST in place of --files, the two netlists are compared register by register,
+#   or with --free-registers after the reset.
 # Exits 0 only on a proof; WORK/verdict.txt holds one PASS or FAIL line.
 set -u
 
@@ -18,9 +22,33 @@ reset_cycles=""
 wall=""
 threads=""
 rss=""
+netlist_top=""
+apart=0
+free_registers=0
+reference_only=0
 libs=()
+params=()
+boxes=()
 while [ $# -gt 0 ]; do
   case $1 in
+    --apart)
+      apart=1
+      shift
+      continue
+      ;;
+    --free-registers)
+      free_registers=1
+      shift
+      continue
+      ;;
+    --reference-only)
+      reference_only=1
+      shift
+      continue
+      ;;
+    --netlist-top) netlist_top=$2 ;;
+    --param) read -r -a words <<< "$2" && params+=("${words[@]}") ;;
+    --box) read -r -a words <<< "$2" && boxes+=("${words[@]}") ;;
     --work) work=$2 ;;
     --top) top=$2 ;;
     --files) filelist=$2 ;;
@@ -46,11 +74,12 @@ for value in work top netlist clock reset reset_cycles wall threads rss; do
   [ -n "${!value}" ] || { echo "equiv.sh: no $value given" >&2; exit 1; }
 done
 [ ${#libs[@]} -gt 0 ] || { echo "equiv.sh: no library given" >&2; exit 1; }
+[ -n "$netlist_top" ] || netlist_top=$top
 
 fail() {
   echo "equiv: $*" >&2
   mkdir -p "$work"
-  echo "FAIL $top: $*" > "$work/verdict.txt"
+  echo "FAIL $top${netlist_top:+ as $netlist_top}: $*" > "$work/verdict.txt"
   exit 1
 }
 
@@ -70,7 +99,7 @@ work=$(cd "$work" && pwd -P)
 
 # The checker refuses paths through symbolic links and inputs in its own folder,
 # so the netlist and the stages are copied one folder below it.
-cp "$(readlink -f "$netlist")" "$work/in/$top.v" || fail "cannot copy $netlist"
+cp "$(readlink -f "$netlist")" "$work/in/netlist.v" || fail "cannot copy $netlist"
 hints=""
 if [ -n "$stages" ]; then
   cp -r "$(readlink -f "$stages")" "$work/in/stages" || fail "cannot copy $stages"
@@ -86,17 +115,30 @@ for lib in "${libs[@]}"; do
   quoted="$quoted${quoted:+, }'$(readlink -f "$lib")'"
 done
 
+# RESET
+reset_lines=""
+if [ "$reset" != none ]; then
+  reset_lines="reset: {${reset%%=*}: ${reset#*=}}
+reset_cycles: $reset_cycles"
+fi
+
 # NETLIST AGAINST NETLIST
 # Layout keeps the registers and their names, so a routed netlist is compared with the
-# netlist it came from register by register.
+# netlist it came from register by register. Two syntheses of one design need not keep the same
+# registers, and are compared after the reset with the registers free.
+register_lines="registers: paired"
+if [ $free_registers -eq 1 ]; then
+  register_lines="mode: replace
+$reset_lines"
+fi
 if [ -n "$golden" ]; then
   cp "$(readlink -f "$golden")" "$work/in/golden.v" || fail "cannot copy $golden"
   cat > "$work/job.yaml" << EOF
-input_paths: ['in/golden.v', 'in/$top.v']
+input_paths: ['in/golden.v', 'in/netlist.v']
 verilog_design1_top: '$top'
-verilog_design2_top: '$top'
+verilog_design2_top: '$netlist_top'
 liberty_files: [$quoted]
-registers: paired
+$register_lines
 clock: ['$clock']
 $ignore_line
 threads: $threads
@@ -124,6 +166,14 @@ lib_args=()
 for lib in "${libs[@]}"; do
   lib_args+=("--lib" "$(readlink -f "$lib")")
 done
+for param in "${params[@]}"; do
+  lib_args+=("-G" "$param")
+done
+for box in "${boxes[@]}"; do
+  lib_args+=("--blackbox" "$box")
+done
+[ ${#boxes[@]} -eq 0 ] || lib_args+=("--boxes-by-parameters")
+[ $apart -eq 0 ] || lib_args+=("--modules-apart")
 gatesyn ref --top "$top" "${lib_args[@]}" --ignore-assertions --findings "$work/in/ref.findings" \
   -o "$work/in/ref.v" "${includes[@]}" "${sources[@]}" > "$work/ref.log" 2>&1 ||
   fail "reference not written, see $work/ref.log"
@@ -134,6 +184,12 @@ gatesyn ref --top "$top" "${lib_args[@]}" --ignore-assertions --findings "$work/
 review=$(grep -c -E '^(stop|z|undriven|latch|full_case|parallel_case|init|async) ' \
   "$work/in/ref.findings")
 [ "$review" -eq 0 ] || fail "$review reference findings need a review, see $work/in/ref.findings"
+if [ $reference_only -eq 1 ]; then
+  exit 0
+fi
+x_reads=$(grep -c -E '^x ' "$work/in/ref.findings")
+x_line=""
+[ "$x_reads" -eq 0 ] || x_line="golden_x: dont_care"
 
 # JOB
 # Registers without a reset may power up in any state, so the proof starts after a reset of
@@ -141,16 +197,15 @@ review=$(grep -c -E '^(stop|z|undriven|latch|full_case|parallel_case|init|async)
 cat > "$work/job.yaml" << EOF
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
-  - ['in/$top.v', 'in/ref.v.boxes']
+  - ['in/netlist.v', 'in/ref.v.boxes']
 verilog_design1_top: '$top'
-verilog_design2_top: '$top'
+verilog_design2_top: '$netlist_top'
 liberty_files: [$quoted]
 mode: replace
-golden_x: dont_care
+$x_line
 coarse_cells: true
 clock: ['$clock']
-reset: {${reset%%=*}: ${reset#*=}}
-reset_cycles: $reset_cycles
+$reset_lines
 $hints
 $ignore_line
 threads: $threads
@@ -176,7 +231,12 @@ case $status in
   4) meaning="job, library or reference refused" ;;
   *) meaning="checker could not run" ;;
 esac
-line="$top: $meaning (exit $status, report verdict $verdict) in $seconds s"
+name=$top
+if [ "$netlist_top" != "$top" ] || [ ${#params[@]} -gt 0 ]; then
+  name="$netlist_top ($top${params[*]:+ ${params[*]}})"
+fi
+line="$name: $meaning (exit $status, report verdict $verdict) in $seconds s"
+[ "${x_reads:-0}" -eq 0 ] || line="$line, $x_reads reads past an end free"
 if [ $status -eq 0 ] && [ "$verdict" = EQUIVALENT ]; then
   echo "PASS $line" > "$work/verdict.txt"
   cat "$work/verdict.txt"

@@ -6,12 +6,13 @@ SYNTH_THREADS ?= $(shell nproc)
 SYNTH_AIM ?= 0.9
 SYNTH_EFFORT ?= medium
 
-# $(call synth_netlist,FILELIST,TOP,SDC,OUTDIR,LIBS,MACRO_LIBS,LEFS,DONT_USE,RESET)
+# $(call synth_netlist,FILELIST,TOP,SDC,OUTDIR,LIBS,MACRO_LIBS,LEFS,DONT_USE,RESET[,KEEP])
 # Netlist, setup reports and a summary by unit at the corner of LIBS. The inner
 # stages in OUTDIR/stages guide the equivalence check and leave the netlist as it is.
+# The modules in KEEP stay as modules with the ports of their text.
 synth_netlist = $(SYNTH) tools/synth.tcl top $(2) files $(1) sdc $(3) out $(4) \
   libs "$(5)" macro_libs "$(6)" lefs "$(7)" dont_use "$(8)" reset "$(9)" aim $(SYNTH_AIM) effort $(SYNTH_EFFORT) \
-  threads $(SYNTH_THREADS) stages $(4)/stages \
+  threads $(SYNTH_THREADS) stages $(4)/stages $(if $(strip $(10)),keep "$(strip $(10))") \
   > $(4)/synth.log 2>&1
 
 # $(call synth_estimate,LOG): the setup slack in ps that synthesis expects

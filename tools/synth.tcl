@@ -1,4 +1,4 @@
-array set opt {threads 1 dont_use {} lefs {} macro_libs {} reset {} aim 1 effort medium margin 0.1 stages {}}
+array set opt {threads 1 dont_use {} lefs {} macro_libs {} reset {} aim 1 effort medium margin 0.1 stages {} keep {}}
 array set opt $argv
 foreach key {top files sdc out libs} {
   if {![info exists opt($key)]} {
@@ -41,7 +41,15 @@ close $list_file
 foreach dir $includes {
   read_rtl -include $dir
 }
-read_rtl -top $opt(top) -ignore_assertions {*}$sources
+
+# Kept modules keep the ports of their text and no logic crosses their borders, so each can be
+# proved alone against its RTL. The netlist of layout is built flat, without this.
+set apart_option {}
+if {[llength $opt(keep)] > 0} {
+  set_keep_hierarchy -ports {*}$opt(keep)
+  set apart_option -modules_apart
+}
+read_rtl -top $opt(top) -ignore_assertions {*}$apart_option {*}$sources
 
 # SETTINGS
 set_thread_count $opt(threads)
