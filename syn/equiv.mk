@@ -53,3 +53,42 @@ equiv-unit-%:
 	$(call synth_netlist,$(EQUIV_OUT)/units/$*/files.f,ckb_$*,$(SYN_SDC),$(EQUIV_OUT)/units/$*/synth,$(SYN_SLOW_LIBS),$(if $(filter $*,$(EQUIV_UNIT_MACROS)),$(SYN_MACRO_LIBS)),$(SYN_LEFS),$(SYN_DONT_USE),rst_ni) || \
 	  { tail -20 $(EQUIV_OUT)/units/$*/synth/synth.log; exit 1; }
 	$(call equiv_netlist,$(EQUIV_OUT)/units/$*/equiv,ckb_$*,$(EQUIV_OUT)/units/$*/files.f,$(EQUIV_OUT)/units/$*/synth/ckb_$*.v,$(EQUIV_OUT)/units/$*/synth/stages,clk_i,rst_ni=0,$(EQUIV_LIBS))
+
+# KEPT HIERARCHY
+# Each variant is synthesized again, by the same script and settings, with its units kept as
+# modules whose ports are those of the text and across which nothing is optimised. Every kept module
+# of that netlist is proved against its RTL module at the parameters of its instance, with the kept
+# modules below it as boxes compared at their pins, and the netlist is proved equal to the flat
+# netlist of layout. With equiv-routed this chains the RTL to the routed netlist. A unit that is
+# too large for the checker is split by keeping some of its own modules as well.
+EQUIV_HIER_UNITS_x1 ?= ckb_fe ckb_wr ckb_rd ckb_fab ckb_safety ckb_regs ckb_ctrl
+EQUIV_HIER_UNITS_x4 ?= $(EQUIV_HIER_UNITS_x1) ckb_port_arb
+EQUIV_HIER_OUT = $(EQUIV_OUT)/hier
+
+.PHONY: equiv-hier
+
+equiv-hier: $(addprefix equiv-hier-,$(EQUIV_VARIANTS))
+
+# The flat netlist comes from synth-VARIANT, which runs first if it is missing. Every proof runs and
+# writes one verdict line to summary.txt, and the target fails unless every line is a pass.
+equiv-hier-%:
+	@test -n "$(FLOW_HOME)" || { echo "equiv: FLOW_HOME is not set"; exit 1; }
+	@test -f $(SYN_OUT)/$*/synth/ckb_iob_$*.v || $(MAKE) synth-$*
+	@rm -rf $(EQUIV_HIER_OUT)/$*
+	@mkdir -p $(EQUIV_HIER_OUT)/$*/synth
+	$(call synth_netlist,rtl/ckb_iob_$*.f,ckb_iob_$*,$(SYN_SDC),$(EQUIV_HIER_OUT)/$*/synth,$(SYN_SLOW_LIBS),$(SYN_MACRO_LIBS),$(SYN_LEFS),$(SYN_DONT_USE),rst_ni,$(EQUIV_HIER_UNITS_$*)) || \
+	  { tail -20 $(EQUIV_HIER_OUT)/$*/synth/synth.log; exit 1; }
+	@out=$(EQUIV_HIER_OUT)/$*; \
+	python3 syn/equiv_hier.py prove --netlist $$out/synth/ckb_iob_$*.v --top ckb_iob_$* \
+	  --units "$(EQUIV_HIER_UNITS_$*)" --work $$out/levels \
+	  --reference '$(call equiv_boxed_reference,{work},{module},{parameters},rtl/ckb_iob_$*.f,{netlist},$(EQUIV_LIBS),{boxes})' \
+	  --top-proof '$(call equiv_boxed,{work},{module},{parameters},rtl/ckb_iob_$*.f,{netlist},{netlist_module},clk_i,none,$(EQUIV_LIBS),{boxes})' \
+	  --unit-proof '$(call equiv_boxed,{work},{module},{parameters},rtl/ckb_iob_$*.f,{netlist},{netlist_module},clk_i,rst_ni=0,$(EQUIV_LIBS),{boxes})' \
+	  > $$out/levels.log 2>&1; \
+	$(call equiv_resynth,$$out/flat,ckb_iob_$*,$$out/synth/ckb_iob_$*.v,$(SYN_OUT)/$*/synth/ckb_iob_$*.v,clk_i,rst_ni=0,$(EQUIV_LIBS)) > /dev/null; \
+	{ cat $$out/levels/summary.txt || echo "FAIL ckb_iob_$*: no summary of the levels, see $$out/levels.log"; \
+	  cat $$out/flat/verdict.txt || echo "FAIL ckb_iob_$*: no verdict against the flat netlist"; } \
+	  > $$out/summary.txt 2> /dev/null; \
+	echo "ckb_iob_$* with kept hierarchy, then against the flat netlist"; \
+	cat $$out/summary.txt; \
+	! grep -q -v "^PASS" $$out/summary.txt
