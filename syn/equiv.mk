@@ -61,7 +61,9 @@ equiv-unit-%:
 # modules below it as boxes compared at their pins, and the netlist is proved equal to the flat
 # netlist of layout. With equiv-routed this chains the RTL to the routed netlist. A unit that is
 # too large for the checker is split by keeping some of its own modules as well.
-EQUIV_HIER_UNITS_x1 ?= ckb_fe ckb_wr ckb_rd ckb_fab ckb_safety ckb_regs ckb_ctrl
+EQUIV_HIER_UNITS_x1 ?= ckb_fe ckb_wr ckb_rd ckb_fab ckb_safety ckb_regs ckb_ctrl \
+  ckb_order_chain ckb_wr_alloc ckb_wr_trk ckb_wr_snoop ckb_wr_commit ckb_wr_btable \
+  ckb_rd_trk ckb_rd_gen ckb_rd_out
 EQUIV_HIER_UNITS_x4 ?= $(EQUIV_HIER_UNITS_x1) ckb_port_arb
 EQUIV_HIER_OUT = $(EQUIV_OUT)/hier
 
