@@ -179,8 +179,9 @@ gatesyn ref --top "$top" "${lib_args[@]}" --ignore-assertions --findings "$work/
   fail "reference not written, see $work/ref.log"
 [ -s "$work/in/ref.v" ] && [ -f "$work/in/ref.v.boxes" ] || fail "reference files missing"
 
-# Findings of kind x come from indexes that can pass the end of an array, which the job lets
-# pass. Any other kind that can hide a difference stops the check until it is reviewed.
+# Findings of kind x come from indexes that can pass the end of an array and from defaults that
+# no arm reaches, which the job lets pass. Any other kind that can hide a difference stops the
+# check until it is reviewed.
 review=$(grep -c -E '^(stop|z|undriven|latch|full_case|parallel_case|init|async) ' \
   "$work/in/ref.findings")
 [ "$review" -eq 0 ] || fail "$review reference findings need a review, see $work/in/ref.findings"
@@ -236,7 +237,7 @@ if [ "$netlist_top" != "$top" ] || [ ${#params[@]} -gt 0 ]; then
   name="$netlist_top ($top${params[*]:+ ${params[*]}})"
 fi
 line="$name: $meaning (exit $status, report verdict $verdict) in $seconds s"
-[ "${x_reads:-0}" -eq 0 ] || line="$line, $x_reads reads past an end free"
+[ "${x_reads:-0}" -eq 0 ] || line="$line, golden_x dont_care for $x_reads x findings"
 if [ $status -eq 0 ] && [ "$verdict" = EQUIVALENT ]; then
   echo "PASS $line" > "$work/verdict.txt"
   cat "$work/verdict.txt"
