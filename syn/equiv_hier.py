@@ -8,7 +8,8 @@ MODULE = re.compile(r"^\s*module\s+(\\\S+|[A-Za-z_][\w$]*)")
 END = re.compile(r"^\s*endmodule\b")
 INSTANCE = re.compile(r"^(\s*)(\\\S+|[A-Za-z_][\w$]*)(\s+)(\\\S+\s|[A-Za-z_][\w$]*)(\s*\()")
 BOX_NOTE = re.compile(r"^//\s*(\S+):\s*(\S+)\s*#\((.*)\)\s*$")
-PARAMETER = re.compile(r"\.(\w+)\((\d+)'h([0-9a-fA-F]+)\)")
+PARAMETER = re.compile(r"\.(\w+)\((\d+)'([bdh])([0-9a-fA-F]+)\)")
+BASES = {"b": 2, "d": 10, "h": 16}
 
 
 def stop(text):
@@ -91,7 +92,8 @@ def pair_children(modules, module, reference_dir, units):
         box = boxed[instance]
         if box in notes:
             rtl_module, text = notes[box]
-            values = [f"{name}={int(value, 16)}" for name, _, value in PARAMETER.findall(text)]
+            values = [f"{name}={int(value, BASES[base])}"
+                      for name, _, base, value in PARAMETER.findall(text)]
             if len(values) != text.count("."):
                 stop(f"parameters of {box} not read: {text}")
         else:
