@@ -71,8 +71,11 @@ fail the run.
 
 Outside CI, `make synth` synthesizes and times both variants at the ASAP7 slow corner, `make pnr`
 lays each variant out whole in the stock OpenROAD flow scripts for ASAP7 (settings in `syn/pnr/`,
-constraints in `syn/ckb_iob.sdc`), and `make model` runs the two Murphi protocol models. The tools
-that run each step, with their versions, are listed in `tools/README.rst`.
+constraints in `syn/ckb_iob.sdc`), and `make model` runs the two Murphi protocol models.
+`make equiv-hier` synthesizes each variant again with its units kept, proves that netlist against
+the RTL one unit at a time, and compares it with the flat netlist of layout. The tools that run
+each step, with their versions, and how the equivalence proofs fit together are given in
+`tools/README.rst`.
 
 ## Measured results
 
@@ -101,6 +104,8 @@ same result, on Verilator.
 | Cells and area after layout, one-port / four-port | | 278,012 cells, 40,500 um2 / 408,834 cells, 58,411 um2 | `make pnr` |
 | Equivalence of the whole synthesized netlist with the RTL, one-port / four-port | proved | no answer after 2,697 s / 2,324 s | `make equiv` |
 | Equivalence of each one-port core unit, synthesized alone, with its RTL | proved | proved, 7 of 7 | `make equiv-units` |
+| Equivalence with the RTL of the netlist with kept units, level by level: the top with the units as boxes, then each unit and engine part at the parameters of its instance, one-port / four-port | proved | 16 of 17 proved, the burst table no answer after 3,035 s of a 3,600 s budget / 21 of 21 proved, the slowest in 352 s (write trackers) | `make equiv-hier-x1`, `make equiv-hier-x4` |
+| Equivalence of the flat netlist of layout with the netlist with kept units, one-port / four-port | proved | no answer after about 1,100 s of a 1,500 s budget / after 671 s of a 900 s budget | `make equiv-hier-x1`, `make equiv-hier-x4` |
 | Equivalence of the routed netlist with its synthesized netlist, one-port / four-port | proved | proved in 14 s / 25 s | `make equiv-routed` |
 | Synthesized and routed netlists run full-line writes, reads and snoops against the RTL's checkers, one-port / four-port | pass | pass / pass | `make gates` |
 | Control outputs known after a reset started from X, one-port / four-port | all | 17 of 17 / 32 of 32 | `make gates` |
@@ -113,8 +118,9 @@ same result, on Verilator.
 
 One 128-bit port carries at most 16 bytes per cycle, half of the fabric's rate, so the four-port
 figure is measured over two or more ports. The synthesis, layout and gate-level figures are from
-the current RTL. The equivalence runs against the RTL, whole and unit by unit, are from the RTL
-before the write-engine, front-end, read-engine and injection changes of this version.
+the current RTL, and so are the runs with kept units. The runs of `make equiv` and `make equiv-units`
+are from the RTL before the write-engine, front-end, read-engine and injection changes of this
+version.
 `doc/formal.rst` gives each property with its depth and time.
 
 ## Known issues
@@ -125,13 +131,30 @@ reasoning or a probe.
 - The pin-edge offset of the macros in `syn/pnr/macros.tcl` comes from one failing and two clean
   layout runs, not from a rule of the macro's LEF, so another die size could still show pin-access
   faults at the macros.
-- The equivalence check of a whole netlist with its RTL ends with no answer at its time budget on
-  both variants (`make equiv`). The proofs that pass cover the one-port core units synthesized
-  alone, with their default parameters and without the core and top logic around them, and each
-  routed netlist against its synthesized netlist. Every equivalence pass treats an array
-  read past the end of a 48- or 96-entry array as free and starts after a reset of four cycles.
-- The equivalence runs against the RTL, whole and unit by unit, were made on the synthesized
-  netlists of the earlier RTL and were not run again.
+- The chain of equivalence proofs from the RTL to the routed netlist is not closed. The netlist
+  synthesized with the units kept is proved against the RTL level by level (`make equiv-hier-x1`,
+  `make equiv-hier-x4`), and each routed netlist against the flat netlist it was laid out from, but
+  the flat netlist against the netlist with kept units ends with no answer. The checker finds no
+  partner for about 3,000 (one-port) and 5,300 (four-port) registers of the netlist with kept
+  units, most of them constant or unread once the units are flattened together, and used up its
+  search budget on the rest. These runs had budgets of 1,500 s (one-port, with only the seven units
+  kept) and 900 s (four-port), where the target gives 3,600 s. The whole flat netlist against its RTL
+  (`make equiv`) also ends with no answer at its budget.
+- The one-port write burst table (`ckb_wr_btable` at `NumPorts` = 1) ends with no answer after
+  3,035 s of its 3,600 s budget in `make equiv-hier-x1`, while the four-port one is proved in 138 s. The points left open
+  begin at `b_id_o`, whose reference holds x for a slot index past the 96 entries. Keeping its
+  pickers as well gave no answer in the 300 s it was run.
+- The level proofs start each kept module after four reset cycles at its own `rst_ni`. That the
+  units see this reset rests on the RTL of `ckb_rst_sync`, whose output is low while the reset pin
+  is low, and on the top-level proof, which holds from power-up. The proofs of the front ends, the
+  port arbiter, the write engine and its intake, trackers, commit stage and burst table, and the
+  read trackers, piece generator and reorder-buffer output take an x of the RTL as any value
+  (`golden_x: dont_care`), which covers reads that can pass the end of an array and defaults
+  that no arm leaves.
+- `make equiv` and `make equiv-units` were run on the synthesized netlists of the earlier RTL and
+  were not run again. `make equiv-units` proves units synthesized alone at their default
+  parameters, which differ from those of the safety unit in both variants (`NumSrc`, `NumInj`) and
+  from those of the four-port units.
 - Hold repair in layout adds about 20,800 buffers on the one-port build and 41,600 on the four-port
   build, mostly behind input ports, because the minimum input delay is counted from the clock at
   the port while the clock tree adds about 380 ps at the registers. The register-file macro library
