@@ -44,3 +44,6 @@ equiv_boxed = tools/equiv.sh --work $(1) --top $(2) --param "$(3)" --files $(4) 
 equiv_resynth = tools/equiv.sh --work $(1) --top $(2) --golden $(3) --netlist $(4) --free-registers \
   --clock $(5) --reset $(6) --reset-cycles $(EQUIV_RESET_CYCLES) --wall $(EQUIV_WALL_S) \
   --threads $(EQUIV_THREADS) --rss $(EQUIV_RSS_GB) $(addprefix --lib ,$(7))
+
+# Proves a netlist with kept modules level by level, given the three commands above as templates
+EQUIV_LEVELS = python3 tools/equiv_hier.py prove
