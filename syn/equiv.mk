@@ -81,7 +81,7 @@ equiv-hier-%:
 	$(call synth_netlist,rtl/ckb_iob_$*.f,ckb_iob_$*,$(SYN_SDC),$(EQUIV_HIER_OUT)/$*/synth,$(SYN_SLOW_LIBS),$(SYN_MACRO_LIBS),$(SYN_LEFS),$(SYN_DONT_USE),rst_ni,$(EQUIV_HIER_UNITS_$*)) || \
 	  { tail -20 $(EQUIV_HIER_OUT)/$*/synth/synth.log; exit 1; }
 	@out=$(EQUIV_HIER_OUT)/$*; \
-	python3 syn/equiv_hier.py prove --netlist $$out/synth/ckb_iob_$*.v --top ckb_iob_$* \
+	$(EQUIV_LEVELS) --netlist $$out/synth/ckb_iob_$*.v --top ckb_iob_$* \
 	  --units "$(EQUIV_HIER_UNITS_$*)" --work $$out/levels \
 	  --reference '$(call equiv_boxed_reference,{work},{module},{parameters},rtl/ckb_iob_$*.f,{netlist},$(EQUIV_LIBS),{boxes})' \
 	  --top-proof '$(call equiv_boxed,{work},{module},{parameters},rtl/ckb_iob_$*.f,{netlist},{netlist_module},clk_i,none,$(EQUIV_LIBS),{boxes})' \
