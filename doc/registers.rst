@@ -38,8 +38,9 @@ Register map
    * - 0x000
      - ``ID``
      - RO
-     - 0xCB10_0101 (one port), 0xCB10_0401 (four ports)
-     - [31:16] magic 0xCB10, [15:8] number of AXI ports, [7:0] version 0x01
+     - 0xCB10_0110 (one port), 0xCB10_0410 (four ports)
+     - [31:16] magic 0xCB10, [15:8] number of AXI ports, [7:0] release, major in [7:4] and minor
+       in [3:0] (0x10 for release 1.0)
    * - 0x004
      - ``STATE``
      - RO

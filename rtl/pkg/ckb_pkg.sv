@@ -212,7 +212,7 @@ package ckb_pkg;
   localparam logic [11:0] RegWinStride = 12'h00C;
 
   localparam logic [15:0] IdMagic = 16'hCB10;
-  localparam logic [7:0] IdVersion = 8'h01;
+  localparam logic [7:0] IdVersion = 8'h10;  // release 1.0, major and minor nibbles
 
   localparam logic [3:0] RetryMaxReset = 4'd4;
   localparam logic [15:0] FlushLimitReset = 16'd1024;

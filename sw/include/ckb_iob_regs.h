@@ -45,9 +45,11 @@
 #define CKB_ID_MAGIC_SHIFT       16u
 #define CKB_ID_MAGIC_MASK        0xFFFF0000u
 #define CKB_ID_MAGIC             0xCB10u
-#define CKB_ID_VERSION           0x01u
-#define CKB_ID_RESET_X1          0xCB100101u
-#define CKB_ID_RESET_X4          0xCB100401u
+#define CKB_ID_VERSION           0x10u  /* release 1.0: major in [7:4], minor in [3:0] */
+#define CKB_ID_RESET_X1          0xCB100110u
+#define CKB_ID_RESET_X4          0xCB100410u
+#define CKB_IOB_RELEASE_MAJOR    1u
+#define CKB_IOB_RELEASE_MINOR    0u
 
 /* STATE */
 #define CKB_STATE_STATE_SHIFT    0u

@@ -178,6 +178,8 @@ static void check_fields(void) {
               (CKB_ID_MAGIC << CKB_ID_MAGIC_SHIFT) | (1ul << CKB_ID_PORTS_SHIFT) | CKB_ID_VERSION);
   check_equal("ID reset, four ports", CKB_ID_RESET_X4,
               (CKB_ID_MAGIC << CKB_ID_MAGIC_SHIFT) | (4ul << CKB_ID_PORTS_SHIFT) | CKB_ID_VERSION);
+  check_equal("release in ID", CKB_ID_VERSION,
+              (CKB_IOB_RELEASE_MAJOR << 4) | CKB_IOB_RELEASE_MINOR);
 
   check_equal("QOS write tracker cap mask", CKB_QOS_WR_TRK_CAP_MASK,
               field_mask(package_value("TrkW"), CKB_QOS_WR_TRK_CAP_SHIFT));

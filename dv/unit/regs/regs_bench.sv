@@ -46,7 +46,7 @@ module regs_bench
   function automatic void build_map();
     logic [31:0] qos_reset;
     qos_reset = (NumPorts == 1) ? QosResetOne : QosResetFour;
-    add("ID", 12'h000, ACC_RO, {16'hCB10, 8'(NumPorts), 8'h01}, '0);
+    add("ID", 12'h000, ACC_RO, {16'hCB10, 8'(NumPorts), 8'h10}, '0);
     add("STATE", 12'h004, ACC_RO, 32'h0, '0);
     add("CMD", 12'h008, ACC_WO, 32'h0, '0);
     add("RETRY_MAX", 12'h00C, ACC_RW, 32'd4, 32'h0000_000F);
@@ -558,7 +558,7 @@ module regs_bench
     // Access in the first cycle after reset
     repeat (3) @(negedge clk_i);
     rst_ni = 1'b1;
-    check_read(12'h000, {16'hCB10, 8'(NumPorts), 8'h01}, 1'b0, "ID first access");
+    check_read(12'h000, {16'hCB10, 8'(NumPorts), 8'h10}, 1'b0, "ID first access");
     check_resets();
     check_access();
     check_unmapped();
