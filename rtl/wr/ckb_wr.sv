@@ -201,6 +201,8 @@ module ckb_wr
   logic [TrkIdxW-1:0] alloc_idx, alloc_wait_idx;
   ckb_trk_info_t alloc_info;
   logic [NumTrk-1:0] alloc_onehot;
+  logic [NumTrk-1:0] row_written[2];
+  logic [NumTrk-1:0] row_blank[2];
   logic merge_start, merge_done;
   logic [TrkIdxW-1:0] merge_idx;
   logic [WrSlotW-1:0] merge_slot;
@@ -252,6 +254,8 @@ module ckb_wr
       .merge_slot_o     (merge_slot),
       .merge_done_o     (merge_done),
       .hold_o           (hold),
+      .row_written_o    (row_written),
+      .row_blank_o      (row_blank),
       .evt_o            (slot_evt),
       .free_slot_valid_i(free_slot_valid),
       .free_slot_i      (free_slot),
@@ -431,6 +435,34 @@ module ckb_wr
   assign buf_rd_en   = commit_rd_en || alloc_rd_en;
   assign buf_rd_addr = alloc_rd_en ? alloc_rd_addr : commit_rd_addr;
 
+  // ROWS NEVER WRITTEN
+  // Such a row reads as an empty one, with no mask, no data and odd lane parity. A row whose two
+  // flags disagree reads with every lane parity wrong, so the commit stage reports it.
+  localparam logic [BufRowW-1:0] EmptyRow = {{HalfBytes{1'b0}}, {HalfBytes{1'b1}}, {HalfW{1'b0}}};
+  localparam logic [BufRowW-1:0] BadRow = '0;
+  logic rd_written_q, rd_blank_q;
+  logic [BufRowW-1:0] buf_rd_row;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_written_q <= 1'b0;
+      rd_blank_q   <= 1'b1;
+    end else if (buf_rd_en) begin
+      rd_written_q <= row_written[buf_rd_addr[0]][buf_rd_addr[RowAddrW-1:1]];
+      rd_blank_q   <= row_blank[buf_rd_addr[0]][buf_rd_addr[RowAddrW-1:1]];
+    end
+  end
+
+  always_comb begin
+    if (rd_written_q == rd_blank_q) begin
+      buf_rd_row = BadRow;
+    end else if (rd_written_q) begin
+      buf_rd_row = buf_rd_raw;
+    end else begin
+      buf_rd_row = EmptyRow;
+    end
+  end
+
   ckb_ram_1r1w #(
       .Depth(2 * NumTrk),
       .Width(BufRowW)
@@ -457,7 +489,7 @@ module ckb_wr
   assign inj_fire = commit_rd_q && inj_i.armed && (inj_i.point == INJ_WBUF) && !inj_spent_q;
   assign inj_bit = (inj_i.bit_idx >= 9'(BufRowW)) ? (inj_i.bit_idx - 9'(BufRowW)) : inj_i.bit_idx;
   assign inj_mask = inj_fire ? (BufRowW'(1) << inj_bit) : '0;
-  assign buf_rd_data = buf_rd_raw ^ inj_mask;
+  assign buf_rd_data = buf_rd_row ^ inj_mask;
   assign inj_fire_o = inj_fire;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -49,6 +49,8 @@ module ckb_wr_alloc
     output logic          [WrSlotW-1:0] merge_slot_o,
     output logic                        merge_done_o,
     output logic          [ NumTrk-1:0] hold_o,                    // keep out of commit selection
+    output logic          [ NumTrk-1:0] row_written_o   [     2],  // row holds data of its line
+    output logic          [ NumTrk-1:0] row_blank_o     [     2],  // inverse copy of row_written_o
 
     // BURST TABLE
     output ckb_slot_evt_t               evt_o,
@@ -78,6 +80,12 @@ module ckb_wr_alloc
     E2_WR1   = 3'd6
   } e2_state_e;
 
+  logic do_alloc, do_merge, do_simple;
+  logic [TrkIdxW-1:0] free_trk_q;
+  logic [DomW-1:0] e2_dom_q;
+  logic e2_ordered_q;
+  ckb_wline_t e2_q;
+
   // STAGE E1: COMPARE
   logic e1_valid_q;
   ckb_wline_t e1_q;
@@ -89,22 +97,33 @@ module ckb_wr_alloc
   assign entry_port_o = e1_q.port;
   assign entry_id_o = e1_q.id;
 
+  // An allocation in E2 reaches the tracker table and the chain a cycle later, so the entry
+  // behind it takes its tracker, tail and sequence number from E2 instead.
+  logic fwd_line, fwd_dom, fwd_tail;
+  logic tail_live;
+  logic [TrkIdxW-1:0] tail;
+  logic [SeqW-1:0] seq;
+
+  assign fwd_line = do_alloc && (e2_q.laddr == e1_q.laddr);
+  assign fwd_dom = do_alloc && (e2_dom_q == entry_dom_i);
+  assign fwd_tail = fwd_dom && e2_ordered_q;
+  assign tail_live = fwd_tail || look_tail_live_i;
+  assign tail = fwd_tail ? free_trk_q : look_tail_i;
+  assign seq = fwd_dom ? (look_seq_i + 1'b1) : look_seq_i;
+
   for (genvar t = 0; t < NumTrk; t++) begin : g_cmp
-    assign compare[t] = busy_i[t] && (info_i[t].laddr == e1_q.laddr);
-    assign tail_onehot[t] = (look_tail_i == TrkIdxW'(t));
+    assign compare[t] = (busy_i[t] && (info_i[t].laddr == e1_q.laddr)) ||
+        (fwd_line && (free_trk_q == TrkIdxW'(t)));
+    assign tail_onehot[t] = (tail == TrkIdxW'(t));
   end
 
   // STAGE E2: ACT
   logic e2_valid_q;
   e2_state_e e2_state_q;
-  ckb_wline_t e2_q;
   logic [NumTrk-1:0] match_q;
   logic [NumTrk-1:0] cand_q;
-  logic [DomW-1:0] e2_dom_q;
-  logic e2_ordered_q;
   logic [SeqW-1:0] e2_seq_q;
   logic [TrkIdxW-1:0] e2_tail_q;
-  logic [TrkIdxW-1:0] free_trk_q;
   logic free_trk_valid_q;
   logic [TrkIdxW-1:0] e2_trk_q;  // tracker written or merged into
   logic e2_done;
@@ -133,24 +152,31 @@ module ckb_wr_alloc
         match_q <= compare;
         // An entry that will be dropped takes no candidate, so that a stream of them to the
         // tail's line cannot hold the tail out of commit for longer than one cycle.
-        cand_q <= (e1_valid_q && entry_ordered_i && look_tail_live_i && !flush_i &&
+        cand_q <= (e1_valid_q && entry_ordered_i && tail_live && !flush_i &&
                    !dom_failed_i[entry_dom_i] && (e1_q.kind == WL_WRITE)) ?
             (compare & tail_onehot) : '0;
         e2_dom_q <= entry_dom_i;
         e2_ordered_q <= entry_ordered_i;
-        e2_seq_q <= look_seq_i;
-        e2_tail_q <= look_tail_i;
+        e2_seq_q <= seq;
+        e2_tail_q <= tail;
       end
     end
   end
 
-  // Free tracker. A tracker allocated in this cycle may still be picked, but the next
-  // allocation is two cycles away and sees the picker's next result.
+  // FREE TRACKER
+  // The tracker on offer is left out of the next pick, because a tracker allocated in this cycle
+  // is not busy before the next one.
   // verilator lint_off UNUSEDSIGNAL
   logic [NumTrk-1:0] free_onehot;  // the index is used
   // verilator lint_on UNUSEDSIGNAL
   logic [TrkIdxW-1:0] free_idx;
   logic free_any;
+  logic [NumTrk-1:0] offered;
+
+  always_comb begin
+    offered = '0;
+    offered[free_trk_q] = free_trk_valid_q;
+  end
 
   ckb_wr_pick #(
       .N     (NumTrk),
@@ -158,7 +184,7 @@ module ckb_wr_alloc
   ) u_free_pick (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (~busy_i),
+      .req_i    (~busy_i & ~offered),
       .advance_i(1'b0),
       .onehot_o (free_onehot),
       .idx_o    (free_idx),
@@ -175,9 +201,16 @@ module ckb_wr_alloc
     end
   end
 
+  // HELD LINE
+  // Both rows of the line written last, so a merge into that tracker needs no buffer read
+  logic held_valid_q;
+  logic [TrkIdxW-1:0] held_trk_q;
+  logic [BufRowW-1:0] held_row_q[2];
+
   // ACT DECISION
   logic act;
   logic is_write, as_drop, merge_ok, need_slot, slot_ok, trk_ok, stall;
+  logic held_hit;
   logic [WrSlotW-1:0] slot;
   logic [NumTrk-1:0] wait_vec;
   // verilator lint_off UNUSEDSIGNAL
@@ -192,6 +225,7 @@ module ckb_wr_alloc
       (is_write && (flush_i || (e2_ordered_q && dom_failed_i[e2_dom_q])));
   // read through the candidate, which is one-hot at the tail tracker
   assign merge_ok = is_write && !as_drop && ((cand_q & mergeable_i & ~freed_i) != '0);
+  assign held_hit = held_valid_q && (held_trk_q == e2_tail_q);
   assign need_slot = e2_q.first;
   assign slot_ok = !need_slot || free_slot_valid_i;
   logic [WrSlotW-1:0] port_slot;
@@ -222,19 +256,65 @@ module ckb_wr_alloc
       .valid_o  (wait_any)
   );
 
-  logic do_alloc, do_merge, do_simple;
+  logic do_fast, do_slow;
 
   assign do_alloc  = act && !stall && is_write && !as_drop && !merge_ok;
   assign do_merge  = act && !stall && merge_ok;
   assign do_simple = act && !stall && (!is_write || as_drop);
+  assign do_fast   = do_merge && held_hit;
+  assign do_slow   = do_merge && !held_hit;
+
+  // ROWS OF THE ENTRY
+  logic [BufRowW-1:0] new_row[2];
+  logic [1:0] row_used;  // new mask nonzero
+  logic first_row, both_rows;
+
+  assign new_row[0] = {e2_q.mask[0+:HalfBytes], e2_q.lpar[0+:HalfBytes], e2_q.data[0+:HalfW]};
+  assign new_row[1] = {
+    e2_q.mask[HalfBytes+:HalfBytes], e2_q.lpar[HalfBytes+:HalfBytes], e2_q.data[HalfW+:HalfW]
+  };
+  assign row_used[0] = (e2_q.mask[0+:HalfBytes] != '0);
+  assign row_used[1] = (e2_q.mask[HalfBytes+:HalfBytes] != '0);
+  // row 0 first, row 1 alone when row 0 is empty
+  assign first_row = !row_used[0];
+  assign both_rows = row_used[0] && row_used[1];
+
+  // new bytes, mask and lane parity replace the old ones lane by lane
+  function automatic logic [BufRowW-1:0] merge_row(input logic [BufRowW-1:0] old_row,
+                                                   input logic [BufRowW-1:0] fresh);
+    logic [BufRowW-1:0] merged;
+    merged = old_row;
+    for (int unsigned i = 0; i < HalfBytes; i++) begin
+      if (fresh[RowMaskLsb+i]) begin
+        merged[RowDataLsb+8*i+:8] = fresh[RowDataLsb+8*i+:8];
+        merged[RowParLsb+i] = fresh[RowParLsb+i];
+        merged[RowMaskLsb+i] = 1'b1;
+      end
+    end
+    return merged;
+  endfunction
+
+  logic [BufRowW-1:0] held_merged[2];
+  logic [BufRowW-1:0] read_merged;
+  logic slow_half;
+
+  assign held_merged[0] = merge_row(held_row_q[0], new_row[0]);
+  assign held_merged[1] = merge_row(held_row_q[1], new_row[1]);
+  assign slow_half = (e2_state_q == E2_WR1);
+  assign read_merged = merge_row(rd_data_i, slow_half ? new_row[1] : new_row[0]);
 
   // E2 SEQUENCE
+  // A second row is written in ROW1; a tail other than the held line is read, merged and
+  // written back in WAIT1 to WR1.
+  logic e2_merging_q;  // the rows written belong to a merge
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       e2_valid_q <= 1'b0;
       e2_state_q <= E2_ACT;
       e2_q <= '0;
       e2_trk_q <= '0;
+      e2_merging_q <= 1'b0;
     end else begin
       if (e1_move) begin
         e2_valid_q <= 1'b1;
@@ -248,10 +328,16 @@ module ckb_wr_alloc
           E2_ACT: begin
             if (do_alloc) begin
               e2_state_q <= E2_ROW1;
-              e2_trk_q   <= free_trk_q;
-            end else if (do_merge) begin
+              e2_trk_q <= free_trk_q;
+              e2_merging_q <= 1'b0;
+            end else if (do_fast) begin
+              e2_state_q <= E2_ROW1;
+              e2_trk_q <= e2_tail_q;
+              e2_merging_q <= 1'b1;
+            end else if (do_slow) begin
               e2_state_q <= E2_WAIT1;
-              e2_trk_q   <= e2_tail_q;
+              e2_trk_q <= e2_tail_q;
+              e2_merging_q <= 1'b1;
             end
           end
           E2_WAIT1: e2_state_q <= E2_WAIT2;
@@ -264,7 +350,81 @@ module ckb_wr_alloc
     end
   end
 
-  assign e2_done = e2_valid_q && (do_simple || (e2_state_q == E2_ROW1) || (e2_state_q == E2_WR1));
+  logic one_row_done;
+
+  assign one_row_done = (do_alloc || do_fast) && !both_rows;
+  assign e2_done = e2_valid_q && (do_simple || one_row_done || (e2_state_q == E2_ROW1) ||
+                                  (e2_state_q == E2_WR1));
+
+  // HELD LINE UPDATE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_valid_q <= 1'b0;
+      held_trk_q <= '0;
+      held_row_q[0] <= '0;
+      held_row_q[1] <= '0;
+    end else begin
+      if (do_alloc) begin
+        held_valid_q <= 1'b1;
+        held_trk_q <= free_trk_q;
+        held_row_q[0] <= new_row[0];
+        held_row_q[1] <= new_row[1];
+      end else if (do_fast) begin
+        held_row_q[0] <= held_merged[0];
+        held_row_q[1] <= held_merged[1];
+      end else if (e2_valid_q && (e2_state_q == E2_RD1)) begin
+        held_valid_q <= 1'b1;
+        held_trk_q <= e2_trk_q;
+        held_row_q[0] <= read_merged;
+      end else if (e2_valid_q && (e2_state_q == E2_WR1)) begin
+        held_row_q[1] <= read_merged;
+      end else if (freed_i[held_trk_q]) begin
+        held_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // ROWS WRITTEN
+  // A row whose mask was zero at allocation is never written, and reads as an empty row. The flag
+  // is kept twice, once inverted, because a flip that empties a written row would otherwise lose
+  // its bytes without a parity error.
+  logic [NumTrk-1:0] row_written_q[2];
+  logic [NumTrk-1:0] row_blank_q[2];
+  logic [NumTrk-1:0] row_set[2];
+  logic [NumTrk-1:0] row_load[2];
+
+  for (genvar r = 0; r < 2; r++) begin : g_row_flag
+    for (genvar t = 0; t < NumTrk; t++) begin : g_trk
+      assign row_load[r][t] = do_alloc && (free_trk_q == TrkIdxW'(t));
+      assign row_set[r][t] = (do_fast && (e2_tail_q == TrkIdxW'(t)) && row_used[r]) ||
+          (e2_valid_q && (e2_trk_q == TrkIdxW'(t)) &&
+           (e2_state_q == ((r == 0) ? E2_RD1 : E2_WR1)));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_written_q[0] <= '0;
+      row_written_q[1] <= '0;
+      row_blank_q[0]   <= '1;
+      row_blank_q[1]   <= '1;
+    end else begin
+      for (int unsigned r = 0; r < 2; r++) begin
+        for (int unsigned t = 0; t < NumTrk; t++) begin
+          if (row_load[r][t]) begin
+            row_written_q[r][t] <= row_used[r];
+            row_blank_q[r][t]   <= !row_used[r];
+          end else if (row_set[r][t]) begin
+            row_written_q[r][t] <= 1'b1;
+            row_blank_q[r][t]   <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  assign row_written_o = row_written_q;
+  assign row_blank_o = row_blank_q;
 
   // TRACKER TABLE
   assign alloc_valid_o = do_alloc;
@@ -286,10 +446,12 @@ module ckb_wr_alloc
     assign alloc_onehot_o[t] = do_alloc && (free_trk_q == TrkIdxW'(t));
   end
 
+  // A merge of one row starts and ends in the same cycle
   assign merge_start_o = do_merge;
   assign merge_idx_o = do_merge ? e2_tail_q : e2_trk_q;
   assign merge_slot_o = slot;
-  assign merge_done_o = e2_valid_q && (e2_state_q == E2_WR1);
+  assign merge_done_o = (do_fast && !both_rows) ||
+      (e2_valid_q && e2_merging_q && ((e2_state_q == E2_ROW1) || (e2_state_q == E2_WR1)));
   // A tail that cannot take the merge is never held, because an entry stalled for a free
   // tracker would otherwise keep it from the commit that frees one.
   assign hold_o = cand_q & mergeable_i & {NumTrk{act && slot_ok}};
@@ -326,45 +488,26 @@ module ckb_wr_alloc
   end
 
   // WRITE BUFFER
-  logic [BufRowW-1:0] new_row0, new_row1, merged_row;
-  logic merge_half;
-
-  assign new_row0 = {e2_q.mask[0+:HalfBytes], e2_q.lpar[0+:HalfBytes], e2_q.data[0+:HalfW]};
-  assign new_row1 = {
-    e2_q.mask[HalfBytes+:HalfBytes], e2_q.lpar[HalfBytes+:HalfBytes], e2_q.data[HalfW+:HalfW]
-  };
-  assign merge_half = (e2_state_q == E2_WR1);
-
-  // new bytes, mask and lane parity replace the old ones lane by lane
-  always_comb begin
-    logic [BufRowW-1:0] fresh;
-    fresh = merge_half ? new_row1 : new_row0;
-    merged_row = rd_data_i;
-    for (int unsigned i = 0; i < HalfBytes; i++) begin
-      if (fresh[RowMaskLsb+i]) begin
-        merged_row[RowDataLsb+8*i+:8] = fresh[RowDataLsb+8*i+:8];
-        merged_row[RowParLsb+i] = fresh[RowParLsb+i];
-        merged_row[RowMaskLsb+i] = 1'b1;
-      end
-    end
-  end
-
   always_comb begin
     wr_en_o   = 1'b0;
     wr_addr_o = '0;
-    wr_data_o = new_row0;
+    wr_data_o = new_row[0];
     if (do_alloc) begin
       wr_en_o   = 1'b1;
-      wr_addr_o = {free_trk_q, 1'b0};
-      wr_data_o = new_row0;
+      wr_addr_o = {free_trk_q, first_row};
+      wr_data_o = new_row[first_row];
+    end else if (do_fast) begin
+      wr_en_o   = 1'b1;
+      wr_addr_o = {e2_tail_q, first_row};
+      wr_data_o = held_merged[first_row];
     end else if (e2_valid_q && (e2_state_q == E2_ROW1)) begin
       wr_en_o   = 1'b1;
       wr_addr_o = {e2_trk_q, 1'b1};
-      wr_data_o = new_row1;
+      wr_data_o = held_row_q[1];
     end else if (e2_valid_q && ((e2_state_q == E2_RD1) || (e2_state_q == E2_WR1))) begin
       wr_en_o   = 1'b1;
-      wr_addr_o = {e2_trk_q, merge_half};
-      wr_data_o = merged_row;
+      wr_addr_o = {e2_trk_q, slow_half};
+      wr_data_o = read_merged;
     end
   end
 
@@ -378,8 +521,6 @@ module ckb_wr_alloc
   // The linter takes the disable clause of these assertions for a synchronous use of the reset
   // verilator lint_off SYNCASYNCNET
   `CKB_ASSERT(a_alloc_free, do_alloc |-> !busy_i[free_trk_q])
-  // the free tracker pick relies on a cycle without allocation after each one
-  `CKB_ASSERT(a_alloc_spacing, do_alloc |=> !do_alloc)
   `CKB_ASSERT(a_wait_onehot, $onehot0(wait_vec))
   `CKB_ASSERT(a_wline_known, wline_valid_i |-> !$isunknown({wline_i.kind, wline_i.first,
                                                             wline_i.last, wline_i.port, wline_i.id}
@@ -389,6 +530,10 @@ module ckb_wr_alloc
   // the merge candidate is the tail tracker alone, whose index is below the table's depth
   `CKB_ASSERT(a_cand_is_tail, (cand_q & ~(NumTrk'(1) << e2_tail_q)) == '0)
   `CKB_ASSERT(a_tail_range, do_merge |-> (e2_tail_q < TrkIdxW'(NumTrk)))
+  `CKB_ASSERT(a_free_range, do_alloc |-> (free_trk_q < TrkIdxW'(NumTrk)))
+  // the held line is the last one written, so a merge into it must not change its tracker
+  `CKB_ASSERT(a_held_busy, do_fast |-> busy_i[held_trk_q])
+  `CKB_ASSERT(a_row_known, (act && is_write) |-> (row_used != '0))
 
   // verilator lint_on SYNCASYNCNET
 

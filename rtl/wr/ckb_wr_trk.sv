@@ -380,7 +380,7 @@ module ckb_wr_trk
           line_tail_q[t] <= 1'b0;
         end
         if (merge_start_i && (merge_idx_i == TrkIdxW'(t))) begin
-          merging_q[t]   <= 1'b1;
+          merging_q[t]   <= !merge_done_i;
           info_q[t].slot <= merge_slot_i;
         end else if (merge_done_i && (merge_idx_i == TrkIdxW'(t))) begin
           merging_q[t] <= 1'b0;
