@@ -84,7 +84,7 @@ same result, on Verilator.
 | Full-line writes, one ID, 60-cycle round trip and credit loop, one-port: sustained after the first 200 lines (first W to last) | 0.90 of 32 B/cycle | 0.978 (0.981) | `make test` (`test_x1_perf`) |
 | The same on the four-port variant over four ports / over two ports | 0.90 of 32 B/cycle | 0.979 (0.990) / 0.978 (0.980) | `make test` (`test_x4_perf`) |
 | Spread of the finish of ports with equal weights and equal work, four / two ports | a few percent (the test allows 3% of the run) | 2.4% / 1.9% | `make test` (`test_x4_perf`) |
-| 32-byte writes to consecutive addresses / 64-byte bursts at a 2-byte offset, one ID | near full rate, no figure stated | 0.251 / 0.253 of 32 B/cycle | `make test` (`test_x1_sweep`) |
+| 32-byte writes to consecutive addresses / 64-byte bursts at a 2-byte offset, one ID | near full rate, no figure stated | 0.643 / 0.669 of 32 B/cycle | `make test` (`test_x1_sweep`) |
 | Window change with 48 writes in flight: one-port with three CPUs on the same lines / one-port / four-port with the other ports running | 2,000 cycles | 306 / 200 / 420 | `make test` (`test_x1_flush`, `test_x1_config`, `test_x4_config`) |
 | Flush with 48 writes and 48 reads in flight, one-port, fabric answers held 300 / 3,000 cycles | 4,000 cycles | 371 / 1,032 | `make test` (`test_x1_flush`) |
 | Flush under random traffic, one-port / four-port | 4,000 cycles | 91 / 82 | `make test` (`test_x1_config`, `test_x4_reset`) |
@@ -148,8 +148,12 @@ reasoning or a probe.
   because the disarm of that fire overrides it.
 - A B fault and an R fault share one fault source per port with a one-deep wait, so an R fault can
   be lost if B faults arrive in two consecutive cycles (found by reading the RTL, not tested).
-- Merged partial-line streams on one ID run at about 0.25 of 32 bytes per cycle, against 0.455 for
-  the same writes without merging. The specification states no rate for them.
+- Merged partial-line streams on one ID (`test_x1_sweep` merge_stream_rate) run at 0.643 of 32
+  bytes per cycle for 32-byte writes, where all 96 write burst slots are busy and a probe found each
+  held about 140 cycles, and at 0.669 for 64-byte bursts at a 2-byte offset, which is the rate of their W beats.
+  The specification states no rate for them. Only a merge into the line that the intake wrote last
+  is made in registers. A merge into another tail, as when two IDs write into shared lines in turn,
+  reads the write buffer and takes six cycles.
 - Four ports share one reorder-buffer read per cycle, so with three or four ports reading full lines
   each gets 0.5 to 0.67 beats per cycle. On the four-port variant one ID loads a B response at most
   every second cycle.
