@@ -256,18 +256,23 @@ module ckb_wr_alloc
       .valid_o  (wait_any)
   );
 
-  logic do_fast, do_slow;
-
-  assign do_alloc  = act && !stall && is_write && !as_drop && !merge_ok;
-  assign do_merge  = act && !stall && merge_ok;
-  assign do_simple = act && !stall && (!is_write || as_drop);
-  assign do_fast   = do_merge && held_hit;
-  assign do_slow   = do_merge && !held_hit;
+  logic do_fast, do_direct, do_slow;
+  logic no_old_bytes;
 
   // ROWS OF THE ENTRY
   logic [BufRowW-1:0] new_row[2];
   logic [1:0] row_used;  // new mask nonzero
+  logic [1:0] row_full;  // new mask all ones
   logic first_row, both_rows;
+
+  assign do_alloc = act && !stall && is_write && !as_drop && !merge_ok;
+  assign do_merge = act && !stall && merge_ok;
+  assign do_simple = act && !stall && (!is_write || as_drop);
+  // A merge that replaces whole rows of another tail writes them as they are, with no read
+  assign no_old_bytes = ((row_full | ~row_used) == 2'b11);
+  assign do_fast = do_merge && held_hit;
+  assign do_direct = do_merge && !held_hit && no_old_bytes;
+  assign do_slow = do_merge && !held_hit && !no_old_bytes;
 
   assign new_row[0] = {e2_q.mask[0+:HalfBytes], e2_q.lpar[0+:HalfBytes], e2_q.data[0+:HalfW]};
   assign new_row[1] = {
@@ -275,6 +280,8 @@ module ckb_wr_alloc
   };
   assign row_used[0] = (e2_q.mask[0+:HalfBytes] != '0);
   assign row_used[1] = (e2_q.mask[HalfBytes+:HalfBytes] != '0);
+  assign row_full[0] = (e2_q.mask[0+:HalfBytes] == '1);
+  assign row_full[1] = (e2_q.mask[HalfBytes+:HalfBytes] == '1);
   // row 0 first, row 1 alone when row 0 is empty
   assign first_row = !row_used[0];
   assign both_rows = row_used[0] && row_used[1];
@@ -307,6 +314,7 @@ module ckb_wr_alloc
   // A second row is written in ROW1; a tail other than the held line is read, merged and
   // written back in WAIT1 to WR1.
   logic e2_merging_q;  // the rows written belong to a merge
+  logic e2_held_q;  // the second row comes from the held line
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -315,6 +323,7 @@ module ckb_wr_alloc
       e2_q <= '0;
       e2_trk_q <= '0;
       e2_merging_q <= 1'b0;
+      e2_held_q <= 1'b0;
     end else begin
       if (e1_move) begin
         e2_valid_q <= 1'b1;
@@ -330,10 +339,12 @@ module ckb_wr_alloc
               e2_state_q <= E2_ROW1;
               e2_trk_q <= free_trk_q;
               e2_merging_q <= 1'b0;
-            end else if (do_fast) begin
+              e2_held_q <= 1'b1;
+            end else if (do_fast || do_direct) begin
               e2_state_q <= E2_ROW1;
               e2_trk_q <= e2_tail_q;
               e2_merging_q <= 1'b1;
+              e2_held_q <= do_fast;
             end else if (do_slow) begin
               e2_state_q <= E2_WAIT1;
               e2_trk_q <= e2_tail_q;
@@ -352,7 +363,7 @@ module ckb_wr_alloc
 
   logic one_row_done;
 
-  assign one_row_done = (do_alloc || do_fast) && !both_rows;
+  assign one_row_done = (do_alloc || do_fast || do_direct) && !both_rows;
   assign e2_done = e2_valid_q && (do_simple || one_row_done || (e2_state_q == E2_ROW1) ||
                                   (e2_state_q == E2_WR1));
 
@@ -396,7 +407,7 @@ module ckb_wr_alloc
   for (genvar r = 0; r < 2; r++) begin : g_row_flag
     for (genvar t = 0; t < NumTrk; t++) begin : g_trk
       assign row_load[r][t] = do_alloc && (free_trk_q == TrkIdxW'(t));
-      assign row_set[r][t] = (do_fast && (e2_tail_q == TrkIdxW'(t)) && row_used[r]) ||
+      assign row_set[r][t] = ((do_fast || do_direct) && (e2_tail_q == TrkIdxW'(t)) && row_used[r]) ||
           (e2_valid_q && (e2_trk_q == TrkIdxW'(t)) &&
            (e2_state_q == ((r == 0) ? E2_RD1 : E2_WR1)));
     end
@@ -450,7 +461,7 @@ module ckb_wr_alloc
   assign merge_start_o = do_merge;
   assign merge_idx_o = do_merge ? e2_tail_q : e2_trk_q;
   assign merge_slot_o = slot;
-  assign merge_done_o = (do_fast && !both_rows) ||
+  assign merge_done_o = ((do_fast || do_direct) && !both_rows) ||
       (e2_valid_q && e2_merging_q && ((e2_state_q == E2_ROW1) || (e2_state_q == E2_WR1)));
   // A tail that cannot take the merge is never held, because an entry stalled for a free
   // tracker would otherwise keep it from the commit that frees one.
@@ -500,10 +511,14 @@ module ckb_wr_alloc
       wr_en_o   = 1'b1;
       wr_addr_o = {e2_tail_q, first_row};
       wr_data_o = held_merged[first_row];
+    end else if (do_direct) begin
+      wr_en_o   = 1'b1;
+      wr_addr_o = {e2_tail_q, first_row};
+      wr_data_o = new_row[first_row];
     end else if (e2_valid_q && (e2_state_q == E2_ROW1)) begin
       wr_en_o   = 1'b1;
       wr_addr_o = {e2_trk_q, 1'b1};
-      wr_data_o = held_row_q[1];
+      wr_data_o = e2_held_q ? held_row_q[1] : new_row[1];
     end else if (e2_valid_q && ((e2_state_q == E2_RD1) || (e2_state_q == E2_WR1))) begin
       wr_en_o   = 1'b1;
       wr_addr_o = {e2_trk_q, slow_half};
