@@ -114,8 +114,9 @@ Architecture review
      - A new line that matches the tail tracker of its own ordered domain, not yet selected for
        commit, is merged into it. The intake keeps a register copy of the line it wrote last, so
        a merge into that line writes only the rows that get new bytes, one per cycle, without a
-       buffer read. A merge into any other tail reads the buffer, merges and writes back. The
-       write-ack completes every burst that merged into the line.
+       buffer read. A merge into any other tail writes the rows it replaces whole in the same way,
+       and reads the buffer, merges and writes back when a row keeps old bytes. The write-ack
+       completes every burst that merged into the line.
      - ``test_x1_write`` partial_narrow_unaligned_writes, ``test_x1_sweep`` merge_stream_rate
        (the rate is reported, not checked)
    * - R12. A snoop hits an owned head tracker and its answer waits until the write-line has left,

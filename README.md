@@ -152,8 +152,10 @@ reasoning or a probe.
   bytes per cycle for 32-byte writes, where all 96 write burst slots are busy and a probe found each
   held about 140 cycles, and at 0.669 for 64-byte bursts at a 2-byte offset, which is the rate of their W beats.
   The specification states no rate for them. Only a merge into the line that the intake wrote last
-  is made in registers. A merge into another tail, as when two IDs write into shared lines in turn,
-  reads the write buffer and takes six cycles.
+  is made in registers. A merge into another tail that keeps old bytes in a row reads the write
+  buffer and takes six cycles, so two IDs writing 64-byte bursts at a 2-byte offset in turn reach
+  0.289, against 0.643 for two IDs writing 32-byte pieces in turn (a probe run of the same test,
+  not part of `make test`).
 - Four ports share one reorder-buffer read per cycle, so with three or four ports reading full lines
   each gets 0.5 to 0.67 beats per cycle. On the four-port variant one ID loads a B response at most
   every second cycle.
