@@ -223,8 +223,10 @@ module ckb_wr_alloc
   assign is_write = (e2_q.kind == WL_WRITE);
   assign as_drop = (e2_q.kind == WL_DROP) ||
       (is_write && (flush_i || (e2_ordered_q && dom_failed_i[e2_dom_q])));
-  // read through the candidate, which is one-hot at the tail tracker
-  assign merge_ok = is_write && !as_drop && ((cand_q & mergeable_i & ~freed_i) != '0);
+  // Read through the candidate, which is one-hot at the tail tracker. A tracker freed in this
+  // cycle is in the commit pipeline and so never mergeable, which keeps the commit stage's
+  // outcome off this path.
+  assign merge_ok = is_write && !as_drop && ((cand_q & mergeable_i) != '0);
   assign held_hit = held_valid_q && (held_trk_q == e2_tail_q);
   assign need_slot = e2_q.first;
   assign slot_ok = !need_slot || free_slot_valid_i;
@@ -549,6 +551,7 @@ module ckb_wr_alloc
   // the held line is the last one written, so a merge into it must not change its tracker
   `CKB_ASSERT(a_held_busy, do_fast |-> busy_i[held_trk_q])
   `CKB_ASSERT(a_row_known, (act && is_write) |-> (row_used != '0))
+  `CKB_ASSERT(a_freed_not_mergeable, (freed_i & mergeable_i) == '0)
 
   // verilator lint_on SYNCASYNCNET
 
