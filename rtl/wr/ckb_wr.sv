@@ -196,7 +196,7 @@ module ckb_wr
 
   // INTAKE
   ckb_trk_info_t info[NumTrk];
-  logic [NumTrk-1:0] trk_busy, line_tail, mergeable, freed, hold;
+  logic [NumTrk-1:0] trk_busy, line_tail, mergeable, freed, hold, commit_ready;
   logic alloc_valid, alloc_wait;
   logic [TrkIdxW-1:0] alloc_idx, alloc_wait_idx;
   ckb_trk_info_t alloc_info;
@@ -243,6 +243,7 @@ module ckb_wr
       .line_tail_i      (line_tail),
       .mergeable_i      (mergeable),
       .freed_i          (freed),
+      .ready_i          (commit_ready),
       .alloc_valid_o    (alloc_valid),
       .alloc_idx_o      (alloc_idx),
       .alloc_info_o     (alloc_info),
@@ -374,6 +375,7 @@ module ckb_wr
       .rdy_silent_i   (rdy_silent),
       .urgent_i       (urgent),
       .hold_i         (hold),
+      .ready_o        (commit_ready),
       .info_i         (info),
       .pick_valid_o   (pick_valid),
       .pick_idx_o     (pick_idx),

@@ -38,6 +38,7 @@ module ckb_wr_alloc
     input  logic          [ NumTrk-1:0] line_tail_i,
     input  logic          [ NumTrk-1:0] mergeable_i,
     input  logic          [ NumTrk-1:0] freed_i,
+    input  logic          [ NumTrk-1:0] ready_i,                   // commit could pick it now
     output logic                        alloc_valid_o,
     output logic          [TrkIdxW-1:0] alloc_idx_o,
     output ckb_trk_info_t               alloc_info_o,
@@ -209,7 +210,7 @@ module ckb_wr_alloc
 
   // ACT DECISION
   logic act;
-  logic is_write, as_drop, merge_ok, need_slot, slot_ok, trk_ok, stall;
+  logic is_write, as_drop, merge_ok, merge_wait, need_slot, slot_ok, trk_ok, stall;
   logic held_hit;
   logic [WrSlotW-1:0] slot;
   logic [NumTrk-1:0] wait_vec;
@@ -226,7 +227,10 @@ module ckb_wr_alloc
   // Read through the candidate, which is one-hot at the tail tracker. A tracker freed in this
   // cycle is in the commit pipeline and so never mergeable, which keeps the commit stage's
   // outcome off this path.
-  assign merge_ok = is_write && !as_drop && ((cand_q & mergeable_i) != '0);
+  assign merge_ok = is_write && !as_drop && ((cand_q & mergeable_i & ~ready_i) != '0);
+  // A tail that commit could pick takes no merge and is not held, so a stream of merges never
+  // keeps a ready line from commit. The entry waits until the tail is picked or not ready.
+  assign merge_wait = is_write && !as_drop && ((cand_q & mergeable_i & ready_i) != '0);
   assign held_hit = held_valid_q && (held_trk_q == e2_tail_q);
   assign need_slot = e2_q.first;
   assign slot_ok = !need_slot || free_slot_valid_i;
@@ -240,7 +244,7 @@ module ckb_wr_alloc
 
   assign slot = e2_q.first ? free_slot_i : port_slot;
   assign trk_ok = !is_write || as_drop || merge_ok || free_trk_valid_q;
-  assign stall = act && (!slot_ok || !trk_ok);
+  assign stall = act && (!slot_ok || !trk_ok || merge_wait);
 
   // the youngest busy tracker of the line, still there next cycle
   assign wait_vec = match_q & busy_i & line_tail_i & ~freed_i;
@@ -467,7 +471,7 @@ module ckb_wr_alloc
       (e2_valid_q && e2_merging_q && ((e2_state_q == E2_ROW1) || (e2_state_q == E2_WR1)));
   // A tail that cannot take the merge is never held, because an entry stalled for a free
   // tracker would otherwise keep it from the commit that frees one.
-  assign hold_o = cand_q & mergeable_i & {NumTrk{act && slot_ok}};
+  assign hold_o = cand_q & mergeable_i & ~ready_i & {NumTrk{act && slot_ok}};
 
   assign link_valid_o = do_alloc;
   assign link_trk_o = free_trk_q;

@@ -19,6 +19,7 @@ module ckb_wr_commit
     input  logic          [ NumTrk-1:0] rdy_silent_i,
     input  logic          [ NumTrk-1:0] urgent_i,
     input  logic          [ NumTrk-1:0] hold_i,
+    output logic          [ NumTrk-1:0] ready_o,               // could be picked but for the hold
     input  ckb_trk_info_t               info_i      [NumTrk],
     output logic                        pick_valid_o,
     output logic          [TrkIdxW-1:0] pick_idx_o,
@@ -126,8 +127,9 @@ module ckb_wr_commit
   // No tracker owns a line while the link is down, so only silent ends are picked then, and they
   // must go on, so that every burst is answered while the link stays down.
   assign pick_allowed = !(a_q.valid && !a_phase_q) && !rd_claim_i && !link_lost_i;
-  assign eligible = ((rdy_write_i & {NumTrk{can_write}}) |
-      ((rdy_rel_i | rdy_retry_i) & {NumTrk{can_rel}}) | rdy_silent_i) & ~hold_i;
+  assign ready_o = (rdy_write_i & {NumTrk{can_write}}) |
+      ((rdy_rel_i | rdy_retry_i) & {NumTrk{can_rel}}) | rdy_silent_i;
+  assign eligible = ready_o & ~hold_i;
   assign eligible_urgent = eligible & urgent_i;
   assign eligible_turn = eligible & turn_mask_q;
 
