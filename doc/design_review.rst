@@ -378,9 +378,11 @@ Model findings
        back after the first buffer read, and the write-line leaves without the new bytes while its
        burst gets B OKAY.
      - high
-     - Decision: the merge wins. A tracker that a new line merges into is held out of commit
-       selection in that cycle. A tracker already in the commit pipeline, merging, urgent or on its
-       final attempt takes no merge, and the new line takes its own tracker and waits.
+     - Decision: the merge wins unless commit could select the tail in that cycle. A tracker that
+       a new line merges into is held out of commit selection in that cycle. A tracker already in
+       the commit pipeline, merging, urgent or on its final attempt takes no merge, and the new line
+       takes its own tracker and waits. A tail ready for commit takes no merge either, and the new
+       line waits in the intake until the tail is selected, so one-cycle merges cannot starve it.
      - cycle model run. Top level not yet covered
    * - P2. Writes to line A merge into one tracker, a third write of A arrives while it commits and
        waits behind it, and a snoop on A is compared in that cycle. Both trackers carry A, so the

@@ -184,8 +184,9 @@ Limits of the proofs
 - ``p_b_after_lines`` does not wait for the write-ack of a line merged into an older burst's
   tracker. It only checks that the tracker has ended.
 - ``p_commit_bound`` counts only cycles in which the fabric accepts, credits are free and no
-  flush runs. A tracker that is being merged into is not ready, so a stream of merges into one
-  tracker can hold it back without a failure.
+  flush runs. A merge that writes two rows or reads the buffer makes its tracker not ready while
+  it runs. The intake gives no merge to a tail that commit could select, so one-cycle merges
+  cannot hold a ready tail back.
 - ``p_retry_bound`` assumes that ``RETRY_MAX`` does not change while lines are in flight.
 - The engine drops a line in its commit pipeline at a link loss only if the link is still down
   when the line is decided. The harness keeps the link down for 8 cycles after a fall.
