@@ -365,9 +365,9 @@ At most one tracker requests or holds ownership of a line. A new line of a per-I
 domain that matches the domain's tail tracker, before that tracker is selected for commit, is merged
 into it under the new mask. No line is merged into a tracker that is being committed, is on its
 final attempt, or has answered PENDING, and the tracker being merged into is held out of commit
-selection in that cycle, so merged bytes are never lost. A tail that commit could select in that
-cycle takes no merge and is not held. The new line waits until the tail is selected or no longer
-ready, so a stream of merges never keeps a ready line from commit. Any other new line that matches a busy tracker waits until that tracker
+selection in that cycle, so merged bytes are never lost. A tail that was ready for commit selection in
+the cycle before takes no merge and is not held. The new line waits until the tail is selected or
+no longer ready, so a stream of merges never keeps a ready line from commit. Any other new line that matches a busy tracker waits until that tracker
 has committed before it issues get-ownership. In relaxed mode this wait stalls only that line.
 
 A B response is sent when the burst's last entry has been seen and every written line of it is

@@ -202,6 +202,17 @@ module ckb_wr_alloc
     end
   end
 
+  // COMMIT READY
+  logic [NumTrk-1:0] ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= '0;
+    end else begin
+      ready_q <= ready_i;
+    end
+  end
+
   // HELD LINE
   // Both rows of the line written last, so a merge into that tracker needs no buffer read
   logic held_valid_q;
@@ -227,10 +238,11 @@ module ckb_wr_alloc
   // Read through the candidate, which is one-hot at the tail tracker. A tracker freed in this
   // cycle is in the commit pipeline and so never mergeable, which keeps the commit stage's
   // outcome off this path.
-  assign merge_ok = is_write && !as_drop && ((cand_q & mergeable_i & ~ready_i) != '0);
-  // A tail that commit could pick takes no merge and is not held, so a stream of merges never
-  // keeps a ready line from commit. The entry waits until the tail is picked or not ready.
-  assign merge_wait = is_write && !as_drop && ((cand_q & mergeable_i & ready_i) != '0);
+  assign merge_ok = is_write && !as_drop && ((cand_q & mergeable_i & ~ready_q) != '0);
+  // A tail that commit could pick in the cycle before takes no merge and is not held, so a stream
+  // of merges never keeps a ready line from commit. The entry waits until the tail is picked or
+  // not ready. The registered view keeps the commit stage's decision off the merge path.
+  assign merge_wait = is_write && !as_drop && ((cand_q & mergeable_i & ready_q) != '0);
   assign held_hit = held_valid_q && (held_trk_q == e2_tail_q);
   assign need_slot = e2_q.first;
   assign slot_ok = !need_slot || free_slot_valid_i;
@@ -471,7 +483,7 @@ module ckb_wr_alloc
       (e2_valid_q && e2_merging_q && ((e2_state_q == E2_ROW1) || (e2_state_q == E2_WR1)));
   // A tail that cannot take the merge is never held, because an entry stalled for a free
   // tracker would otherwise keep it from the commit that frees one.
-  assign hold_o = cand_q & mergeable_i & ~ready_i & {NumTrk{act && slot_ok}};
+  assign hold_o = cand_q & mergeable_i & ~ready_q & {NumTrk{act && slot_ok}};
 
   assign link_valid_o = do_alloc;
   assign link_trk_o = free_trk_q;
