@@ -174,6 +174,12 @@ although only that tail's commit could free one. The intake now gives no merge c
 entry that will be dropped, and holds the tail only while it can still take the merge. The proof
 passes at 30 cycles.
 
+The bound failed again at step 24 once the intake took one entry per cycle and merged one row in a
+single cycle. One-row merges into an owned head held it out of selection in every cycle, and a
+one-cycle merge never made the tracker not ready. The intake now gives no merge to a tail that was
+ready for commit selection in the cycle before, and the entry waits for that commit instead. The
+proof passes at 30 cycles again.
+
 Limits of the proofs
 --------------------
 
