@@ -568,6 +568,8 @@ module ckb_wr_alloc
   `CKB_ASSERT(a_held_busy, do_fast |-> busy_i[held_trk_q])
   `CKB_ASSERT(a_row_known, (act && is_write) |-> (row_used != '0))
   `CKB_ASSERT(a_freed_not_mergeable, (freed_i & mergeable_i) == '0)
+  // a tail is held only by an entry in its act cycle that has its burst slot
+  `CKB_ASSERT(a_hold_in_act, (hold_o != '0) |-> (act && slot_ok))
 
   // verilator lint_on SYNCASYNCNET
 
