@@ -24,6 +24,7 @@ module tb_wr;
   int null_pct;
   int drop_pct;
   int partial_pct;
+  int half_pct;  // a partial mask stays inside one half of the line
   int merge_pct;  // next burst starts on the last line of the previous one of its ID
   int num_ids;
   int line_pool;  // lines in use, few so that they collide
@@ -276,6 +277,7 @@ module tb_wr;
         while (mask == '0) begin
           mask = {$urandom, $urandom};
           if (chance(50)) mask = mask & {$urandom, $urandom};
+          if (chance(half_pct)) mask = chance(50) ? {32'd0, mask[31:0]} : {mask[63:32], 32'd0};
         end
       end else begin
         mask = '1;
@@ -1117,6 +1119,7 @@ module tb_wr;
     null_pct = 5;
     drop_pct = 0;
     partial_pct = 30;
+    half_pct = 0;
     merge_pct = 20;
     num_ids = 4;
     line_pool = 24;
@@ -1180,6 +1183,16 @@ module tb_wr;
         partial_pct = 80;
         num_ids = 2;
         snoop_pct = 20;
+      end
+      "halfmerge": begin
+        // Two IDs merging half-line pieces in turn, so merges also go to a tail other than the
+        // line written last, with one half partial and the other empty.
+        wrap_pct = 20;
+        merge_pct = 80;
+        partial_pct = 90;
+        half_pct = 70;
+        num_ids = 2;
+        snoop_pct = 10;
       end
       "stress": begin
         num_bursts = 1500;
