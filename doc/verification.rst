@@ -171,7 +171,7 @@ names are given without their ``test_`` prefix, and the unit benches by their fo
        seen at the fabric)
      - ``x1_write``, ``x1_review`` merged_burst_b_before_next_burst_w, ``x1_perf``
      - ``x4_coherent`` same_lines_from_every_port, ``x4_perf``
-     - wr merge, slots, stress
+     - wr merge, halfmerge, slots, stress
    * - B response value and per-ID order, B held stable while BREADY is low
      - monitor in every test
      - monitor in every test, ``x4_stall`` bready_held_with_three_ids, ``x4_qos``
