@@ -104,7 +104,7 @@ same result, on Verilator.
 | Equivalence of the routed netlist with its synthesized netlist, one-port / four-port | proved | proved in 14 s / 25 s | `make equiv-routed` |
 | Synthesized and routed netlists run full-line writes, reads and snoops against the RTL's checkers, one-port / four-port | pass | pass / pass | `make gates` |
 | Control outputs known after a reset started from X, one-port / four-port | all | 17 of 17 / 32 of 32 | `make gates` |
-| Mutants (deliberate test bugs), 34 rows | 30 faults, at most 2 waived | 31 killed, 2 waived as equivalent, 1 line not found (M11, whose line was rewritten) | `make mutants` |
+| Mutants (deliberate test bugs), 39 rows | 30 faults, at most 2 waived | 37 killed, 2 waived as equivalent (the write-engine rows run again after the merge change, the others from the run before) | `make mutants` |
 | Lines / branches reached, one-port RTL, 30 points excluded | 90% / 90% | 99.6% / 98.7% | `make coverage` |
 | Lines / branches reached, four-port RTL, 20 points excluded | 90% / 90% | 99.6% / 98.7% | `make coverage` |
 | RTL cover properties / cocotb cover points hit | all, or listed | 20 of 20 / 21 of 21 | `make coverage` |
