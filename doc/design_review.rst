@@ -112,10 +112,13 @@ Architecture review
        target.
      - medium
      - A new line that matches the tail tracker of its own ordered domain, not yet selected for
-       commit, is merged into it by a read-modify-write of the write buffer. The write-ack
+       commit, is merged into it. The intake keeps a register copy of the line it wrote last, so
+       a merge into that line writes only the rows that get new bytes, one per cycle, without a
+       buffer read. A merge into any other tail writes the rows it replaces whole in the same way,
+       and reads the buffer, merges and writes back when a row keeps old bytes. The write-ack
        completes every burst that merged into the line.
-     - ``test_x1_write`` partial_narrow_unaligned_writes (function only, the rate is not
-       measured)
+     - ``test_x1_write`` partial_narrow_unaligned_writes, ``test_x1_sweep`` merge_stream_rate
+       (the rate is reported, not checked)
    * - R12. A snoop hits an owned head tracker and its answer waits until the write-line has left,
        behind other commits and a credit return. The in-order snoop pipeline stalls every later
        snoop meanwhile.
@@ -417,9 +420,11 @@ Model findings
        back after the first buffer read, and the write-line leaves without the new bytes while its
        burst gets B OKAY.
      - high
-     - Decision: the merge wins. A tracker that a new line merges into is held out of commit
-       selection in that cycle. A tracker already in the commit pipeline, merging, urgent or on its
-       final attempt takes no merge, and the new line takes its own tracker and waits.
+     - Decision: the merge wins unless commit could select the tail in that cycle. A tracker that
+       a new line merges into is held out of commit selection in that cycle. A tracker already in
+       the commit pipeline, merging, urgent or on its final attempt takes no merge, and the new line
+       takes its own tracker and waits. A tail ready for commit takes no merge either, and the new
+       line waits in the intake until the tail is selected, so one-cycle merges cannot starve it.
      - cycle model run. Top level not yet covered
    * - P2. Writes to line A merge into one tracker, a third write of A arrives while it commits and
        waits behind it, and a snoop on A is compared in that cycle. Both trackers carry A, so the

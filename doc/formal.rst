@@ -174,6 +174,12 @@ although only that tail's commit could free one. The intake now gives no merge c
 entry that will be dropped, and holds the tail only while it can still take the merge. The proof
 passes at 30 cycles.
 
+The bound failed again at step 24 once the intake took one entry per cycle and merged one row in a
+single cycle. One-row merges into an owned head held it out of selection in every cycle, and a
+one-cycle merge never made the tracker not ready. The intake now gives no merge to a tail that was
+ready for commit selection in the cycle before, and the entry waits for that commit instead. The
+proof passes at 30 cycles again.
+
 Limits of the proofs
 --------------------
 
@@ -184,8 +190,9 @@ Limits of the proofs
 - ``p_b_after_lines`` does not wait for the write-ack of a line merged into an older burst's
   tracker. It only checks that the tracker has ended.
 - ``p_commit_bound`` counts only cycles in which the fabric accepts, credits are free and no
-  flush runs. A tracker that is being merged into is not ready, so a stream of merges into one
-  tracker can hold it back without a failure.
+  flush runs. A merge that writes two rows or reads the buffer makes its tracker not ready while
+  it runs. The intake gives no merge to a tail that commit could select, so one-cycle merges
+  cannot hold a ready tail back.
 - ``p_retry_bound`` assumes that ``RETRY_MAX`` does not change while lines are in flight.
 - The engine drops a line in its commit pipeline at a link loss only if the link is still down
   when the line is decided. The harness keeps the link down for 8 cycles after a fall.

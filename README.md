@@ -87,7 +87,7 @@ same result, on Verilator.
 | Full-line writes, one ID, 60-cycle round trip and credit loop, one-port: sustained after the first 200 lines (first W to last) | 0.90 of 32 B/cycle | 0.978 (0.981) | `make test` (`test_x1_perf`) |
 | The same on the four-port variant over four ports / over two ports | 0.90 of 32 B/cycle | 0.979 (0.990) / 0.978 (0.980) | `make test` (`test_x4_perf`) |
 | Spread of the finish of ports with equal weights and equal work, four / two ports | a few percent (the test allows 3% of the run) | 2.4% / 1.9% | `make test` (`test_x4_perf`) |
-| 32-byte writes to consecutive addresses / 64-byte bursts at a 2-byte offset, one ID | near full rate, no figure stated | 0.251 / 0.253 of 32 B/cycle | `make test` (`test_x1_sweep`) |
+| 32-byte writes to consecutive addresses / 64-byte bursts at a 2-byte offset, one ID | near full rate, no figure stated | 0.643 / 0.669 of 32 B/cycle | `make test` (`test_x1_sweep`) |
 | Window change with 48 writes in flight: one-port with three CPUs on the same lines / one-port / four-port with the other ports running | 2,000 cycles | 306 / 200 / 420 | `make test` (`test_x1_flush`, `test_x1_config`, `test_x4_config`) |
 | Flush with 48 writes and 48 reads in flight, one-port, fabric answers held 300 / 3,000 cycles | 4,000 cycles | 371 / 1,032 | `make test` (`test_x1_flush`) |
 | Flush under random traffic, one-port / four-port | 4,000 cycles | 91 / 82 | `make test` (`test_x1_config`, `test_x4_reset`) |
@@ -109,7 +109,7 @@ same result, on Verilator.
 | Equivalence of the routed netlist with its synthesized netlist, one-port / four-port | proved | proved in 14 s / 25 s | `make equiv-routed` |
 | Synthesized and routed netlists run full-line writes, reads and snoops against the RTL's checkers, one-port / four-port | pass | pass / pass | `make gates` |
 | Control outputs known after a reset started from X, one-port / four-port | all | 17 of 17 / 32 of 32 | `make gates` |
-| Mutants (deliberate test bugs), 34 rows | 30 faults, at most 2 waived | 31 killed, 2 waived as equivalent, 1 line not found (M11, whose line was rewritten) | `make mutants` |
+| Mutants (deliberate test bugs), 39 rows | 30 faults, at most 2 waived | 37 killed, 2 waived as equivalent (the write-engine rows run again after the merge change, the others from the run before) | `make mutants` |
 | Lines / branches reached, one-port RTL, 30 points excluded | 90% / 90% | 99.6% / 98.7% | `make coverage` |
 | Lines / branches reached, four-port RTL, 20 points excluded | 90% / 90% | 99.6% / 98.7% | `make coverage` |
 | RTL cover properties / cocotb cover points hit | all, or listed | 20 of 20 / 21 of 21 | `make coverage` |
