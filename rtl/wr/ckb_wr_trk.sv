@@ -124,7 +124,7 @@ module ckb_wr_trk
     assign urgent_o[t] = must_end_q[t] && (rdy_write_o[t] || rdy_rel_o[t] || rdy_retry_o[t]);
     assign mergeable_o[t] = ((state_q[t] == TRK_WAIT) || (state_q[t] == TRK_REQ) ||
         (state_q[t] == TRK_ACQ) || (state_q[t] == TRK_OWN)) && !fail_any[t] && !merging_q[t] &&
-        !must_end_q[t] &&
+        !must_end_q[t] && !snoop_seen_q[t] &&
         retry_ok_q[t];
   end
 
