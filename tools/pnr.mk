@@ -3,7 +3,9 @@
 PNR_EXE ?= $(shell command -v $(PNR))
 
 # $(call pnr_flow,CONFIG,NETLIST,WORKDIR,CORES,LOG): the whole flow of one
-# variant, from the netlist to the final report, in WORKDIR
-pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
+# variant, from the netlist to the final report, in WORKDIR. The flow's own
+# make runs serially, because under make -j it asks for a floorplan file
+# before the step that writes it; the steps use CORES threads each.
+pnr_flow = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
   PNR_ROOT=$(CURDIR) PNR_NETLIST=$(abspath $(2)) WORK_HOME=$(abspath $(3)) \
   OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(4) finish > $(5) 2>&1
