@@ -71,9 +71,17 @@ module ckb_fe_ax
   // The counts taken at the pins travel beside the transfer, out of reach of the injected flip
   typedef struct packed {
     logic [BurstBeatW-1:0] beats;
-    logic [LineCntW-1:0] lines;
+    logic [AxiLenW-1:0] len;
+    logic [2:0] size;
+    logic [1:0] burst;
     xfer_t xfer;
   } pin_t;
+
+  typedef struct packed {
+    logic [BurstBeatW-1:0] beats;
+    logic [LineCntW-1:0] lines;
+    xfer_t xfer;
+  } flip_t;
 
   typedef struct packed {
     logic mute;  // ID, LEN or shape byte bad
@@ -88,13 +96,14 @@ module ckb_fe_ax
 
   logic run_q;
   logic [WBeatCntW-1:0] beats_q, owed;
-  logic [LineCntW-1:0] lines_q, waiting;
+  logic [LineCntW-1:0] lines_q, pin_lines;
+  logic [LineCntW+1:0] waiting;
   logic room, take_pin;
 
   logic [CtlW-1:0] pin_ctl;
   pin_t pin_d, pin_q;
   logic pin_valid_q;
-  pin_t flip_q;  // the transfer after the injected flip, ahead of its check
+  flip_t flip_q;  // the transfer after the injected flip, ahead of its check
   logic flip_valid_q;
   xfer_t flipped, checked;
   logic inj_live, inj_hit, inj_fired_q;
@@ -136,12 +145,14 @@ module ckb_fe_ax
 
   // FLOW LIMITS
   // The burst in the pin register joins the counts one cycle after its handshake, so the limits
-  // add it here. Only the length compare sees the pins.
+  // add it here. Only the length compare sees the pins. The line limit takes the burst's beats in
+  // that cycle, an upper bound on its lines, because the line count of the pin register is too
+  // slow for the path to AWREADY.
   assign owed = beats_q + (pin_valid_q ? WBeatCntW'(pin_q.beats) : '0);
-  assign waiting = lines_q + (pin_valid_q ? pin_q.lines : '0);
+  assign waiting = (LineCntW + 2)'(lines_q) + (pin_valid_q ? (LineCntW + 2)'(pin_q.beats) : '0);
   assign room = (owed <= WBeatCntW'(FlowBeatMax - 1)) &&
       ({2'b0, len_i} <= (WBeatCntW'(FlowBeatMax - 1) - owed)) &&
-      (!IsWrite || (waiting < LineCntW'(WaitLinesMax)));
+      (!IsWrite || (waiting < (LineCntW + 2)'(WaitLinesMax)));
 
   // The pin and flip registers always move on, so the slice behind them keeps a place for each
   assign slice_room = ({1'b0, slice_count} + (SliceCntW + 1)'(pin_valid_q) +
@@ -158,7 +169,7 @@ module ckb_fe_ax
       beats_q <= beats_q + (pin_valid_q ? WBeatCntW'(pin_q.beats) : '0) -
           WBeatCntW'(beat_done_i) - (retire ? WBeatCntW'(retire_beats) : '0);
       if (IsWrite) begin
-        lines_q <= lines_q + (pin_valid_q ? pin_q.lines : '0) - LineCntW'(close_i) -
+        lines_q <= lines_q + (pin_valid_q ? pin_lines : '0) - LineCntW'(close_i) -
             (retire ? retire_lines : '0);
       end
     end
@@ -191,10 +202,18 @@ module ckb_fe_ax
   always_comb begin
     pin_d.xfer  = '{ctl_par: ctl_par_i, addr_par: addr_par_i, ctl: pin_ctl, addr: addr_i};
     pin_d.beats = BurstBeatW'(len_i) + 1'b1;
-    pin_d.lines = '0;
+    pin_d.len   = len_i;
+    pin_d.size  = size_i;
+    pin_d.burst = burst_i;
+  end
+
+  // Counted from the pin register, to keep the input pins off the line count
+  always_comb begin
+    pin_lines = '0;
     if (IsWrite) begin
-      pin_d.lines = line_pieces_m1(addr_i[PageOffW-1:0], len_i, walk_size(size_i, 3'(BusLog2)),
-                                   walk_burst(burst_i, len_i)) + 1'b1;
+      pin_lines = line_pieces_m1(pin_q.xfer.addr[PageOffW-1:0], pin_q.len,
+                                 walk_size(pin_q.size, 3'(BusLog2)),
+                                 walk_burst(pin_q.burst, pin_q.len)) + 1'b1;
     end
   end
 
@@ -241,7 +260,7 @@ module ckb_fe_ax
 
   always_ff @(posedge clk_i) begin
     if (pin_valid_q) begin
-      flip_q <= '{beats: pin_q.beats, lines: pin_q.lines, xfer: flipped};
+      flip_q <= '{beats: pin_q.beats, lines: pin_lines, xfer: flipped};
     end
   end
 
