@@ -311,7 +311,9 @@ A port accepts at least 4 bursts ahead of their W data and may hold further AWs 
 arrives. A port accepts a new AW only while fewer than 64 of its lines wait for W data, and only while the W
 beats still owed by accepted bursts, plus the new burst's length, stay at or below 512. It accepts a
 new AR only while the R beats still owed by accepted read bursts, plus the new one's, stay at or below
-512. These limits bound the time to drain a port.
+512. These limits bound the time to drain a port. In the cycle after an AW handshake the line limit
+counts that burst as many lines as it has beats, an upper bound, and its exact line count from the
+next cycle on.
 
 Byte parity is carried from the W pins to the DAT out pins and never regenerated. Inside the bridge
 each byte lane keeps one parity bit over its data byte and its mask bit (the pin's data parity XOR
