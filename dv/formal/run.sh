@@ -7,13 +7,10 @@ jobs=${2:-8}
 sby_file=dv/formal/ckb_wr.sby
 
 mkdir -p "$out"
-tasks=$(sed -n '/^\[tasks\]/,/^\[/{/^[a-z]/s/ .*//p;}' "$sby_file")
-
-# One run per task, so that a task's time limit starts with the task and not while it waits
-printf '%s\n' $tasks | xargs -P "$jobs" -I {} \
-  sh -c 'sby -f --prefix "$1/ckb_wr" "$2" "$3" > "$1/sby_$3.log" 2>&1' sh "$out" "$sby_file" {}
+sby -f -j "$jobs" --prefix "$out/ckb_wr" "$sby_file" > "$out/sby.log" 2>&1
 
 # A task without a status file, or with any status but PASS, fails the run
+tasks=$(sed -n '/^\[tasks\]/,/^\[/{/^[a-z]/s/ .*//p;}' "$sby_file")
 for task in $tasks; do
   file="$out/ckb_wr_$task/status"
   result=MISSING
