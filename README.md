@@ -6,6 +6,10 @@ AXI order per ordering domain, carries byte parity end to end, checks its own or
 watchdog, and can be reconfigured or flushed to a safe state while traffic runs. The RTL is
 hand-written SystemVerilog for one clock at 575 MHz in ASAP7.
 
+This is release 1.0. The version field of the `ID` register reads 0x10 (major 1, minor 0), and the
+register header `sw/include/ckb_iob_regs.h` carries the same number. The figures below are from
+this release, and the known issues at the end are those open at release.
+
 ```
  AXI4 AW W B AR R        +-----------+  lines   +---------------------+
  with byte parity  ----->| front end |--------->| ordering tracker    |
@@ -29,8 +33,9 @@ hand-written SystemVerilog for one clock at 575 MHz in ASAP7.
   WLAST is checked against LEN.
 - Four power-of-two address windows per port with translation by upper-bit replacement.
 - Per-ID, per-port strict and relaxed ordering domains with 8-bit sequence numbers.
-- Up to 48 lines acquiring ownership in parallel, snoop give-up with a retry bound, same-line merge,
-  and a commit pick that gives the ports turns by their weights.
+- Up to 48 lines acquiring ownership in parallel, snoop give-up with a retry bound, same-line merge
+  into the domain's tail (in registers for the line written last, one new line per cycle), and a
+  commit pick that gives the ports turns by their weights.
 - Read-once reads returned through a reorder buffer in AXI order per ID.
 - Credit-based fabric port with two request classes, snoop responses on their own credits, and a
   four-phase link handshake. The conditions the fabric must meet, including the credits it must
@@ -87,40 +92,43 @@ same result, on Verilator.
 | Full-line writes, one ID, 60-cycle round trip and credit loop, one-port: sustained after the first 200 lines (first W to last) | 0.90 of 32 B/cycle | 0.978 (0.981) | `make test` (`test_x1_perf`) |
 | The same on the four-port variant over four ports / over two ports | 0.90 of 32 B/cycle | 0.979 (0.990) / 0.978 (0.980) | `make test` (`test_x4_perf`) |
 | Spread of the finish of ports with equal weights and equal work, four / two ports | a few percent (the test allows 3% of the run) | 2.4% / 1.9% | `make test` (`test_x4_perf`) |
-| 32-byte writes to consecutive addresses / 64-byte bursts at a 2-byte offset, one ID | near full rate, no figure stated | 0.643 / 0.669 of 32 B/cycle | `make test` (`test_x1_sweep`) |
-| Window change with 48 writes in flight: one-port with three CPUs on the same lines / one-port / four-port with the other ports running | 2,000 cycles | 306 / 200 / 420 | `make test` (`test_x1_flush`, `test_x1_config`, `test_x4_config`) |
+| 32-byte writes to consecutive addresses / 64-byte bursts at a 2-byte offset, one ID, through the merge: W beats per cycle after the first quarter (useful bytes of 32 per cycle) | near full rate, read as 0.90 W beats per cycle | 0.643 (0.643), missed / 1.000 (0.669) | `make test` (`test_x1_merge`) |
+| Window change with 48 writes in flight: one-port with three CPUs on the same lines / one-port / four-port with the other ports running | 2,000 cycles | 340 / 200 / 436 | `make test` (`test_x1_flush`, `test_x1_config`, `test_x4_config`) |
 | Flush with 48 writes and 48 reads in flight, one-port, fabric answers held 300 / 3,000 cycles | 4,000 cycles | 371 / 1,032 | `make test` (`test_x1_flush`) |
-| Flush under random traffic, one-port / four-port | 4,000 cycles | 91 / 82 | `make test` (`test_x1_config`, `test_x4_reset`) |
+| Flush under random traffic, one-port / four-port | 4,000 cycles | 91 / 88 | `make test` (`test_x1_config`, `test_x4_reset`) |
 | Single-bit parity fault to the fault pins, every parity bit at the AXI pins, every bit of the inbound flits and of injection points 0 to 10 | 16 cycles | 2 to 5 | `make test` (`test_x1_sweep`, `test_x1_points`) |
+| Single-bit flip at the write buffer / reorder buffer read, counted from the grant / DAT in beat before the row read | 16 cycles | 11 / 12 | `make test` (`test_x4_inject`) |
 | Snoop to snoop-response | 6 cycles | met in every checked case | `make test` (`test_x1_fabric`) |
-| Setup slack at 575 MHz, slow corner, synthesized netlist with wires by fan-out, one-port / four-port | 0 ps | +71.3 / +49.3 ps | `make synth` |
-| Setup slack expected after layout by synthesis, one-port / four-port | 0 ps | +202 / +208 ps | `make synth` |
-| Cells and area after synthesis, one-port / four-port | | 234,491 cells, 36,685 um2 / 332,154 cells, 51,615 um2 | `make synth` |
-| After layout, one-port: setup / hold at the slow (WC) corner, setup / hold at the fast (BC) corner | 0 ps | +29.0 / +59.4 / +389.2 / +13.3 ps | `make pnr-x1` |
-| After layout, one-port: worst recovery / removal | 0 ps | +346.8 / +158.8 ps | `make pnr-x1` |
-| After layout, four-port: setup / hold WC, setup / hold BC | 0 ps | +15.9 / +56.5 / +395.2 / +21.2 ps | `make pnr-x4` |
-| After layout, four-port: worst recovery / removal | 0 ps | +419.1 / +88.7 ps | `make pnr-x4` |
+| Setup slack at 575 MHz, slow corner, synthesized netlist with wires by fan-out, one-port / four-port | 0 ps | +43.2 / +60.2 ps | `make synth` |
+| Setup slack expected after layout by synthesis, one-port / four-port | 0 ps | +167 / +166 ps | `make synth` |
+| Cells and area after synthesis, one-port / four-port | | 240,848 cells, 37,644 um2 / 341,905 cells, 52,939 um2 | `make synth` |
+| After layout, one-port: setup / hold at the slow (WC) corner, setup / hold at the fast (BC) corner | 0 ps | +74.0 / +36.5 / +406.5 / +18.5 ps | `make pnr-x1` |
+| After layout, one-port: worst recovery / removal | 0 ps | +273.2 / +79.8 ps | `make pnr-x1` |
+| After layout, four-port: setup / hold WC, setup / hold BC | 0 ps | +59.8 / +52.2 / +392.9 / +19.0 ps | `make pnr-x4` |
+| After layout, four-port: worst recovery / removal | 0 ps | +328.0 / +54.5 ps | `make pnr-x4` |
 | Router DRC violations / unrouted nets, one-port / four-port | 0 / 0 | 0 / 0, 0 / 0 | `make pnr` |
-| Cells and area after layout, one-port / four-port | | 278,012 cells, 40,500 um2 / 408,834 cells, 58,411 um2 | `make pnr` |
+| Cells and area after layout, one-port / four-port | | 281,237 cells, 41,122 um2 / 430,179 cells, 60,422 um2 | `make pnr` |
 | Equivalence of the whole synthesized netlist with the RTL, one-port / four-port | proved | no answer after 2,697 s / 2,324 s | `make equiv` |
 | Equivalence of each one-port core unit, synthesized alone, with its RTL | proved | proved, 7 of 7 | `make equiv-units` |
-| Equivalence with the RTL of the netlist with kept units, level by level: the top with the units as boxes, then each unit and engine part at the parameters of its instance, one-port / four-port | proved | 16 of 17 proved, the burst table no answer after 3,035 s of a 3,600 s budget / 21 of 21 proved, the slowest in 352 s (write trackers) | `make equiv-hier-x1`, `make equiv-hier-x4` |
-| Equivalence of the flat netlist of layout with the netlist with kept units, one-port / four-port | proved | no answer after about 1,100 s of a 1,500 s budget / after 671 s of a 900 s budget | `make equiv-hier-x1`, `make equiv-hier-x4` |
-| Equivalence of the routed netlist with its synthesized netlist, one-port / four-port | proved | proved in 14 s / 25 s | `make equiv-routed` |
+| Equivalence with the RTL of the netlist with kept units, level by level: the top with the units as boxes, then each unit and engine part at the parameters of its instance, one-port / four-port | proved | 16 of 17 proved, the burst table no answer after 3,035 s of a 3,600 s budget (earlier RTL) / 21 of 21 units and parts proved, the slowest in 119 s (write trackers), the top level no answer (see the known issues) | `make equiv-hier-x1`, `make equiv-hier-x4` |
+| Equivalence of the flat netlist of layout with the netlist with kept units, one-port / four-port | proved | no answer after about 1,100 s of a 1,500 s budget / after 671 s of a 900 s budget (earlier RTL) | `make equiv-hier-x1`, `make equiv-hier-x4` |
+| Equivalence of the routed netlist with its synthesized netlist, one-port / four-port | proved | proved in 18 s / 37 s | `make equiv-routed` |
 | Synthesized and routed netlists run full-line writes, reads and snoops against the RTL's checkers, one-port / four-port | pass | pass / pass | `make gates` |
 | Control outputs known after a reset started from X, one-port / four-port | all | 17 of 17 / 32 of 32 | `make gates` |
-| Mutants (deliberate test bugs), 39 rows | 30 faults, at most 2 waived | 37 killed, 2 waived as equivalent (the write-engine rows run again after the merge change, the others from the run before) | `make mutants` |
-| Lines / branches reached, one-port RTL, 30 points excluded | 90% / 90% | 99.6% / 98.7% | `make coverage` |
-| Lines / branches reached, four-port RTL, 20 points excluded | 90% / 90% | 99.6% / 98.7% | `make coverage` |
-| RTL cover properties / cocotb cover points hit | all, or listed | 20 of 20 / 21 of 21 | `make coverage` |
+| Mutants (deliberate test bugs), 39 rows | 30 faults, at most 2 waived | 37 killed, 2 waived as equivalent | `make mutants` |
+| Lines / branches reached, one-port RTL, 30 points excluded | 90% / 90% | 99.6% / 99.1% | `make coverage` |
+| Lines / branches reached, four-port RTL, 20 points excluded | 90% / 90% | 99.7% / 99.1% | `make coverage` |
+| RTL cover properties / cocotb cover points hit | all, or listed | 21 of 21 / 21 of 21 | `make coverage` |
 | Write-engine properties at four trackers | all proved | 13 of 13: 3 unbounded, 10 bounded at 12 to 30 cycles | `make formal` |
-| Message model / cycle model, states explored | no error, no deadlock | 1,278,837 / 687,040 | `make model` |
+| Message model / cycle model, states explored | no error, no deadlock | 1,970,091 / 1,859,661 | `make model` |
 
 One 128-bit port carries at most 16 bytes per cycle, half of the fabric's rate, so the four-port
-figure is measured over two or more ports. The synthesis, layout and gate-level figures are from
-the current RTL, and so are the runs with kept units. The runs of `make equiv` and `make equiv-units`
-are from the RTL before the write-engine, front-end, read-engine and injection changes of this
-version.
+figure is measured over two or more ports. The synthesis, layout, routed-equivalence and
+gate-level figures are from this release's RTL. The four-port run of `make equiv-hier-x4` is from the
+RTL one change before it (the front end's line count has moved since, in `ckb_fe_ax`), and was
+stopped in its last link once the top level had ended with no answer. The one-port runs with kept
+units and the four-port flat link are from the RTL at the start of this version's changes, and the
+runs of `make equiv` and `make equiv-units` are older still.
 `doc/formal.rst` gives each property with its depth and time.
 
 ## Known issues
@@ -131,6 +139,12 @@ reasoning or a probe.
 - The pin-edge offset of the macros in `syn/pnr/macros.tcl` comes from one failing and two clean
   layout runs, not from a rule of the macro's LEF, so another die size could still show pin-access
   faults at the macros.
+- The top level of the four-port netlist with kept units, proved with the units as boxes, ended
+  at once with no answer on this version's RTL, because the checker found no partner of its own
+  in the RTL for the second register of the reset synchronizer (`u_rst_sync.sync_q[1]`). It was
+  proved in 2 s on the RTL at the start of this version's changes, and the cause was not found.
+  We made two attempts at the equivalence of a whole netlist with its RTL (the flat netlist
+  directly, and the chain through a netlist with kept units), and neither closed.
 - The chain of equivalence proofs from the RTL to the routed netlist is not closed. The netlist
   synthesized with the units kept is proved against the RTL level by level (`make equiv-hier-x1`,
   `make equiv-hier-x4`), and each routed netlist against the flat netlist it was laid out from, but
@@ -155,41 +169,55 @@ reasoning or a probe.
   were not run again. `make equiv-units` proves units synthesized alone at their default
   parameters, which differ from those of the safety unit in both variants (`NumSrc`, `NumInj`) and
   from those of the four-port units.
-- Hold repair in layout adds about 20,800 buffers on the one-port build and 41,600 on the four-port
+- Hold repair in layout adds about 14,200 buffers on the one-port build and 50,500 on the four-port
   build, mostly behind input ports, because the minimum input delay is counted from the clock at
   the port while the clock tree adds about 380 ps at the registers. The register-file macro library
-  has one corner only, and no DRC was run on the merged GDS beyond the router's own check.
+  has one corner only, and no DRC was run on the merged GDS beyond the router's own check. These
+  buffers also lengthen input paths for setup: before the front end counted a burst's lines from
+  its AW pin register, the four-port layout missed setup at WC by 35.0 ps from `AWLEN` to that
+  count, with 22 hold buffers on the path.
+- 32-byte writes to consecutive addresses on one ID reach 0.643 W beats per cycle against our
+  floor of 0.90 for "near full rate" (`test_x1_merge` merge_rate_32_byte_writes, listed in
+  `dv/known_failures.txt`). Each single-beat burst holds a write burst slot from AW to B, about 160
+  cycles at a 60-cycle round trip and credit loop, and all 96 slots are busy, so the slot count
+  sets the rate. 64-byte bursts at a 2-byte offset meet the floor (1.000 W beats per cycle). A merge
+  into a tail other than the line the intake wrote last, when a row keeps old bytes, still reads the
+  write buffer and takes six cycles, so two IDs writing 2-byte-offset bursts in turn reach 0.289 of
+  32 bytes per cycle (a probe run of the same test, not part of `make test`).
+- A flipped bit in the intake's copy of the tracker index of the line written last would merge
+  bytes into the wrong line without a parity error, as for the other tracker-index registers (found
+  by reasoning).
 - After a write-ack with error status the home refuses the rest of that ordered domain until the
   link goes down (rule H11, a condition of use). The bridge shows this only as `FC_WACK_ERR`, not in
-  `DOM_FAILED`, and software recovers by a flush and a reset. H11 is tested on the one-port variant
-  in per-ID mode only, and the Murphi models leave out H10 and H11.
+  `DOM_FAILED`, and software recovers by a flush and a reset. H11 is tested in every domain mode on
+  both variants, always started by a write-ack error from the home model. No four-port refusal is
+  started by a DAT out parity error (H10).
 - After `FC_WLAST` a port drops every write until reset, also after a resume, as the specification
   states, because its W beats can no longer be paired with their bursts. `FC_WLAST` is found when a
   beat is paired with its place in the burst, so it can come more than 16 cycles after the W
   handshake when W runs ahead of AW.
-- On the four-port variant, a flip armed while several ports present a transfer is tested at the
-  top level at point 10 (R) only. An arm written in the cycle after a flip is tested at the top
-  level at points 10 and 12 on the one-port variant. At point 11 (write buffer) it rests on
-  reasoning, because the write buffer is read only at commits, whose cycles the test cannot set.
-- Merged partial-line streams on one ID run at about 0.25 of 32 bytes per cycle, against 0.455 for
-  the same writes without merging. The specification states no rate for them.
-- Four ports share one reorder-buffer read per cycle, so with three or four ports reading full lines
-  each gets 0.5 to 0.67 beats per cycle. On the four-port variant one ID loads a B response at most
-  every second cycle.
+- An arm written in the cycle after a flip is tested at the top level at points 10 and 12 on the
+  one-port variant. At point 11 (write buffer) it rests on reasoning, because the write buffer is
+  read only at commits, whose cycles the test cannot set. The four-port tie at points 9 and 10 is
+  inferred from the pins once the home has answered everything, because the cycle in which a
+  transfer enters the output buffer is not seen there.
+- Four ports share one reorder-buffer read per cycle, so with three or four ports reading full
+  lines each gets 0.667 or 0.500 beats per cycle (`test_x4_rdrate`). That is 32 bytes per cycle in
+  all, the rate of DAT in, so it limits only the drain of data already in the buffer. On the
+  four-port variant one ID loads a B response at most every second cycle.
 - With the reset caps a port's weight cannot raise its share of full-line writes beyond what its 24
   write burst slots carry, about 0.15 lines per cycle. An urgent commit pick counts against the
   turn's port even when it serves another port (found by reasoning, not tested).
-- If the master holds RREADY low through the whole safe state and software resumes, later pieces
-  of a read burst accepted before the flush are taken after the resume and return OKAY after that
-  burst's SLVERR beats.
 - The ordering watchdog does not check that a B waits for a write-line that has not yet left the
   bridge. It sees a line only when the line leaves, and lines that end unwritten never reach the
   fabric, so a burst's remaining lines cannot be counted at the boundaries it watches. After a
-  forced end the write engine no longer reports write-acks to unknown slots as
-  protocol faults, and a lost link is reported by both the fabric port and the write engine.
+  forced end the write engine no longer reports write-acks to unknown slots as protocol faults, and
+  a lost link is reported by both the fabric port and the write engine.
 - The write checker counts a line as written when a later line of its domain, merged into the same
   write-line, covers all of its bytes, and its order check skips a line that the home answered with
-  error status, so only the directed tests catch a later line of that domain applied after it.
+  error status, so only the directed tests catch a later line of that domain applied after it. The
+  merge tests run on the one-port variant only, and they take a tracker's final attempt to start at
+  its final get-ownership.
 - Synthesis still flags reads of 48- and 96-entry arrays by 6- and 7-bit indexes. Each is in range
   by construction or carries an assertion that its index is below the depth when the value is used,
   and the assertions run in every simulation (see the synthesis notes below).
@@ -197,18 +225,26 @@ reasoning or a probe.
   constants, and use only two domains and four lines. Ten of the thirteen properties are bounded (12
   to 30 cycles). The harness allows a failed-domain clear only while the engine is idle and assumes
   a lost link stays down for at least 8 cycles, which was not checked against the link bring-up.
-- The Murphi cycle model still takes the release credit at commit select, where the RTL now takes
-  it when the flit leaves. The write-engine unit testbench builds the one-port configuration only.
+- `make formal` runs the nine proof tasks in one SymbiYosys run with as many jobs as the machine
+  has cores. A task's 900 s limit runs while it waits for a job, so on a machine with few cores the
+  longest tasks (owner about 480 s and commit about 360 s on 8 cores) could time out. Separate runs
+  per task were tried and raced on the tool's shared status database, so they were dropped.
+- The Murphi models leave out grant errors and the failed domains that faults in the bridge cause,
+  so R2 is checked there only through the home's H10 and H11 refusals. The four-port build of the
+  write-engine unit testbench runs the commit pick's port turns with unequal weights but does not
+  measure the ports' shares.
 - Verilator 5.052 never counts an `if` arm or `case` item of a function that ends in a `return`, and
   folds a function without arguments to a constant. Those points are excluded in
   `dv/coverage_waivers.txt`. The unit testbenches run on Verilator from a zeroed start state, not
   from the random one they get on the simulator. On Verilator the one-port environment starts its
   clock high, so a random start could meet a clock edge before reset is applied.
-- Injection points 11 and 12 (the RAM read ports) have no pin transfer to count the 16 cycles from,
-  so their bound was reported but not measured. Every fatal parity flip of the sweeps is followed
-  by a reset.
-- The bridge model predicts OKAY for burst shapes the bridge does not perform, so the tests set
-  those expectations themselves. The four-port environment has no check of reads that race writes.
+- Injection points 11 and 12 have no pin transfer, so their bound is counted from the fabric event
+  before the row read (the grant, or the DAT in beat that filled the row), which can only make the
+  figure larger. Every fatal parity flip of the sweeps is followed by a reset.
+- The specification does not say whether a window miss or an unsupported burst shape decides the
+  answer to a burst that has both, nor what data a read of an unsupported shape returns. The bridge
+  model accepts SLVERR or DECERR for the first and expects zero data with good parity for the
+  second, and no test sends the first. Unsupported shapes are tested on the four-port variant only.
 
 ## Synthesis notes
 
