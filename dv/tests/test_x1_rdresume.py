@@ -5,6 +5,7 @@ from dv.env.env import X1Env
 from dv.env.fabric import FlitLog
 from dv.model import bridge as bm
 from dv.model.flit import OP_RD_ONCE
+from dv.tests.rdresume_common import check_no_okay_after_flush_error
 
 LIMIT_US = 400
 LINE = 0x40
@@ -14,33 +15,6 @@ RESUMED_HOLD_CYCLES = 100
 
 
 # HELPERS
-def piece_responses(handle):
-    """RRESP of each line piece of a burst of full beats, from its R beats."""
-    return [handle.rresp[index:index + BEATS_PER_LINE]
-            for index in range(0, len(handle.rresp), BEATS_PER_LINE)]
-
-
-def check_no_okay_after_flush_error(env, handle, what):
-    """Once a piece of a burst has ended SLVERR in the flush, no later piece may be OKAY."""
-    pieces = piece_responses(handle)
-    if len(handle.rresp) != handle.expect.length:
-        env.error(f"{what}: got {len(handle.rresp)} of {handle.expect.length} beats")
-        return
-    first_error = next((number for number, beats in enumerate(pieces)
-                        if bm.SLVERR in beats), None)
-    if first_error is None:
-        env.error(f"{what}: no piece ended SLVERR, so the flush came after the last piece "
-                  f"had taken a tracker and the case was not reached")
-        return
-    late = [number for number, beats in enumerate(pieces)
-            if number > first_error and bm.OKAY in beats]
-    env.log.info("%s: %d pieces OKAY before the first SLVERR piece, %d OKAY after it",
-                 what, first_error, len(late))
-    if late:
-        env.error(f"{what}: {len(late)} pieces returned OKAY after the SLVERR piece "
-                  f"{first_error}, the first of them piece {late[0]}")
-
-
 async def flush_and_resume_with_rready_low(env, handles, flits=None, read_onces=0):
     """Flush as the bursts are split, stay in the safe state and resume, with RREADY low."""
     await env.fabric.wait_for(lambda: all(h.ar_cycle is not None for h in handles), 500,
@@ -78,7 +52,7 @@ async def burst_split_across_a_flush_and_resume(dut):
     late = [seen for seen, _ in flits.messages("req", OP_RD_ONCE) if seen >= resumed]
     dut._log.info("%d read-onces in all, %d after the resume",
                   len(flits.messages("req", OP_RD_ONCE)), len(late))
-    check_no_okay_after_flush_error(env, handle, "64-line burst")
+    check_no_okay_after_flush_error(env, handle, "64-line burst", BEATS_PER_LINE)
 
     # A burst accepted after the resume is performed
     after = env.read(arid=3, addr=0x91_0000, length=4 * BEATS_PER_LINE)
@@ -106,10 +80,10 @@ async def bursts_of_three_ids_across_a_flush_and_resume(dut):
 
     # The later bursts may have had no piece in the engine before the resume, so only a burst
     # with a SLVERR piece is held to the rule.
-    check_no_okay_after_flush_error(env, handles[0], "first 32-line burst")
+    check_no_okay_after_flush_error(env, handles[0], "first 32-line burst", BEATS_PER_LINE)
     for number, handle in enumerate(handles[1:], start=1):
         if bm.SLVERR in handle.rresp:
-            check_no_okay_after_flush_error(env, handle, f"32-line burst {number}")
+            check_no_okay_after_flush_error(env, handle, f"32-line burst {number}", BEATS_PER_LINE)
         else:
             dut._log.info("32-line burst %d: every beat OKAY", number)
     await env.fabric.wait_for(lambda: env.home.idle(0), 6000, "the home idle toward the bridge")

@@ -5,40 +5,13 @@ from dv.env.env_x4 import X4Env, qos_value
 from dv.env.fabric import FlitLog
 from dv.model import bridge as bm
 from dv.model.flit import OP_RD_ONCE
+from dv.tests.rdresume_common import check_no_okay_after_flush_error
 
 LIMIT_US = 400
 BEATS_PER_LINE = 4
 SAFE_HOLD_CYCLES = 200
 RESUMED_HOLD_CYCLES = 100
 LONG_PORTS = (0, 2)
-
-
-# HELPERS
-def piece_responses(handle):
-    """RRESP of each line piece of a burst of full beats, from its R beats."""
-    return [handle.rresp[index:index + BEATS_PER_LINE]
-            for index in range(0, len(handle.rresp), BEATS_PER_LINE)]
-
-
-def check_no_okay_after_flush_error(env, handle, what):
-    """Once a piece of a burst has ended SLVERR in the flush, no later piece may be OKAY."""
-    pieces = piece_responses(handle)
-    if len(handle.rresp) != handle.expect.length:
-        env.error(f"{what}: got {len(handle.rresp)} of {handle.expect.length} beats")
-        return
-    first_error = next((number for number, beats in enumerate(pieces)
-                        if bm.SLVERR in beats), None)
-    if first_error is None:
-        env.error(f"{what}: no piece ended SLVERR, so the flush came after the last piece "
-                  f"had taken a tracker and the case was not reached")
-        return
-    late = [number for number, beats in enumerate(pieces)
-            if number > first_error and bm.OKAY in beats]
-    env.log.info("%s: %d pieces OKAY before the first SLVERR piece, %d OKAY after it",
-                 what, first_error, len(late))
-    if late:
-        env.error(f"{what}: {len(late)} pieces returned OKAY after the SLVERR piece "
-                  f"{first_error}, the first of them piece {late[0]}")
 
 
 # TWO PORTS WITH BURSTS LONGER THAN THEIR CAPS
@@ -77,7 +50,7 @@ async def bursts_split_across_a_flush_and_resume(dut):
     await env.wait_all(timeout_cycles=8000)
 
     for port, handle in zip(LONG_PORTS, handles):
-        check_no_okay_after_flush_error(env, handle, f"64-line burst on port {port}")
+        check_no_okay_after_flush_error(env, handle, f"64-line burst on port {port}", BEATS_PER_LINE)
 
     # Bursts accepted after the resume are performed
     after = [env.read(arid=6, addr=0x310_0000 * (port + 1), length=2 * BEATS_PER_LINE, port=port)
