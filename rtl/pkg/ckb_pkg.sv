@@ -73,15 +73,20 @@ package ckb_pkg;
   localparam int unsigned DatHdrBytes = 2;
 
   typedef enum logic [3:0] {
-    OP_NONE     = 4'd0,
-    OP_RD_ONCE  = 4'd1,
-    OP_GET_OWN  = 4'd2,
-    OP_WR_LINE  = 4'd3,
-    OP_RELEASE  = 4'd4,
-    OP_SNP_INV  = 4'd5,
-    OP_SNP_RSP  = 4'd6,
-    OP_GRANT    = 4'd7,
-    OP_WR_ACK   = 4'd8
+    OP_NONE       = 4'd0,
+    OP_RD_ONCE    = 4'd1,
+    OP_GET_OWN    = 4'd2,
+    OP_WR_LINE    = 4'd3,
+    OP_RELEASE    = 4'd4,
+    OP_SNP_INV    = 4'd5,
+    OP_SNP_RSP    = 4'd6,
+    OP_GRANT      = 4'd7,
+    OP_WR_ACK     = 4'd8,
+    OP_RD_SHARED  = 4'd9,  // CPU agents of the home node only
+    OP_RD_UNIQUE  = 4'd10,
+    OP_LOCK       = 4'd11,
+    OP_LOCK_GRANT = 4'd12,
+    OP_UNLOCK     = 4'd13
   } ckb_op_e;
 
   // One layout for REQ, SNP, SRSP and RSP flits, every field byte aligned.

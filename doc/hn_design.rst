@@ -1,0 +1,336 @@
+Home node design notes
+======================
+
+These notes describe how ``ckb_hn`` is built: its units, the signals between them and the pipelines
+that read and write the directory. What is seen at the ports is in the home node interface
+specification. Types and sizes come from ``ckb_hn_pkg`` and the fabric message package ``ckb_pkg``.
+
+Units
+-----
+
+.. code-block:: text
+
+    agent links          +-------------+ acquire  +-----+ admit +--------------+ op   +--------------+
+    REQ DAT SRSP ------->| ckb_hn_port |--------->| arb |------>| ckb_hn_trk   |----->| ckb_hn_sf    |
+    SNP RSP DAT <--------| per agent   | release  |     |       | trackers,    |<-----| 4 banks, 1RW |
+    link req/ack         |             |--------->|     |       | write entries| hold | walk         |
+                         |             | lock     |     |       | CAM, chains  |----->|              |
+                         |             |--------->|     |--+    +--+--------+--+      +--------------+
+                         +--+-----+----+          +-----+  |       |rd      |wr
+                            |     ^ SNP RSP DAT out        |    +--v--------v--+
+                            |     +------------------------+----| ckb_hn_mem   |<--> AXI4 master
+                            +-- write data beats -------------->| buffers      |
+                                                           |    +--------------+
+                                                           +--> ckb_hn_lock (nodes, queues)
+    APB --> ckb_hn_regs        ckb_hn_safety (fault log, containment, timeouts, injection)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Job
+   * - agent port
+     - ``ckb_hn_port``
+     - link handshake, inbound queues and credits, parity checks, write-line pairing, outbound queues
+       under the agent's credits, flit and parity generation
+   * - ingress scheduler
+     - ``ckb_hn_arb``
+     - one release-class admission and one acquire-class admission per cycle, lock messages to the
+       lock unit, range and lock-window classification
+   * - transaction table
+     - ``ckb_hn_trk``
+     - request trackers, eviction trackers, write entries, line CAM, per-line chains, snoop issue,
+       waits, memory requests, grants and write-acks
+   * - snoop filter
+     - ``ckb_hn_sf``
+     - banked single-port tag and state RAM, lookup and update pipeline, victim choice, walks
+   * - memory port
+     - ``ckb_hn_mem``
+     - AXI4 master, read and write data buffers, DAT out data, write order
+   * - lock unit
+     - ``ckb_hn_lock``
+     - lock nodes, per-lock queues, hand-off
+   * - safety unit
+     - ``ckb_hn_safety``
+     - fault collection and log, containment, timeout tick, error injection
+   * - registers
+     - ``ckb_hn_regs``
+     - APB4 register file
+
+Agent port
+----------
+
+One ``ckb_hn_port`` serves one agent. The pins are registered on the way in and on the way out.
+
+Inbound, each REQ flit is checked (header parity, credit, opcode and class) and reduced to a
+``ckb_hn_req_t`` or ``ckb_hn_lock_msg_t``. Acquire-class requests go into the acquire queue (16
+entries), write-lines and releases into the release queue (16 entries), and locks and unlocks into
+the lock queue (32 entries) in arrival order across both classes. DAT in beats are checked and
+written into the data buffer (32 beats, RAM wrapper), paired with write-lines in arrival order. The
+release queue's head is offered only when it is a release or a write-line whose two beats are in the
+buffer. Snoop responses are checked and passed on at once.
+
+Outbound, SNP and RSP requests go into small queues and leave as flits under the agent's credits.
+DAT out beats are taken on a valid/ready handshake when a credit is held.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Type
+     - Meaning
+   * - ``acq_valid_o``, ``acq_o``, ``acq_ready_i``
+     - out, out, in
+     - ``ckb_hn_req_t``
+     - acquire queue head
+   * - ``rel_valid_o``, ``rel_o``, ``rel_ready_i``, ``rel_entry_i``
+     - out, out, in, in
+     - ``ckb_hn_req_t``
+     - release queue head. When a write-line is taken, ``rel_entry_i`` names its write entry
+   * - ``wdata_valid_o``, ``wdata_o``
+     - out
+     - ``ckb_hn_wbeat_t``
+     - the two beats of a taken write-line, beat 0 then beat 1 in consecutive cycles, starting
+       ``WdataLatency`` (2) cycles after the take. Never stalled
+   * - ``lock_valid_o``, ``lock_o``, ``lock_ready_i``
+     - out, out, in
+     - ``ckb_hn_lock_msg_t``
+     - lock queue head
+   * - ``srsp_valid_o``, ``srsp_o``
+     - out
+     - ``ckb_hn_srsp_t``
+     - a checked snoop response, never stalled
+   * - ``snp_valid_i``, ``snp_i``, ``snp_ready_o``
+     - in, in, out
+     - ``ckb_hn_snp_t``
+     - a snoop to send
+   * - ``rsp_valid_i``, ``rsp_i``, ``rsp_ready_o``
+     - in, in, out
+     - ``[NumRspSrc]`` of ``ckb_hn_rsp_t``
+     - answers to send. Source 0 is the transaction table, source 1 the lock unit. Each source's
+       answers leave in the order taken
+   * - ``dato_valid_i``, ``dato_i``, ``dato_ready_o``
+     - in, in, out
+     - ``ckb_hn_beat_t``
+     - a data beat to send
+   * - ``take_down_i``
+     - in
+     - 
+     - hold the link down (containment, offline, fatal)
+   * - ``down_done_i``
+     - in
+     - 
+     - the rest of the home has finished the agent's link-down work
+   * - ``up_o``, ``down_o``
+     - out
+     - 
+     - link up, traffic flows. Link down or going down, from the first cycle of a drop until the
+       acknowledge rises again
+   * - ``fault_o``
+     - out
+     - ``ckb_hn_fault_t``
+     - one fault per cycle, agent as index
+   * - ``inj_i``, ``inj_fire_o``
+     - in, out
+     - ``ckb_hn_inj_t``
+     - injection arm and fire
+
+Ingress scheduler
+-----------------
+
+``ckb_hn_arb`` takes at most one release-class message and one acquire-class request per cycle, each
+in rotation over agents whose link is up. A write-line is taken only when a write entry is free and no
+write-line was taken in the cycle before, so the write data of two write-lines never overlap on the
+way to the write buffer. An acquire request is taken only when a request tracker is free and its
+agent holds fewer trackers than its cap. Lock messages are passed to the lock unit in rotation. The
+scheduler marks each request whose address is outside the served range, or which is coherent and
+inside the lock window, with ``range_err``. Both admissions go into registers, and the transaction
+table must take them.
+
+Transaction table
+-----------------
+
+Request trackers (32), eviction trackers (4) and write entries (32) each hold a line address. The line
+CAM compares a new line with every valid entry of all three in one cycle.
+
+An admitted acquire request takes the lowest free request tracker. If the CAM finds a request or
+eviction tracker of the same line that is the line's tail, the new tracker links behind it and waits.
+Otherwise it is active at once. When a tracker ends, its successor becomes active in the next cycle.
+
+An active request tracker sends ``SF_ACQ``. On ``SFR_DONE`` it goes on to memory or to its answer. On
+``SFR_SNOOP`` it records the holders to snoop (sharers and owner, without the requester, and only the
+owner for reads), and the snoop picker sends one SNP per cycle over all trackers, with the tracker
+index as tag. Each snoop response clears its agent's bit. PENDING from the recorded owner sets the
+owner wait, which ends when a release-class message from that agent is applied on the line. Once
+nothing is waited on, the tracker sends ``SF_FINAL`` with the agents that answered RETURNED. On
+``SFR_WAIT`` (H5) it waits for the owner's release-class message and then sends ``SF_ACQ`` again. On
+``SFR_VICTIM`` it takes an eviction tracker, which enters the CAM with the victim line, and the way
+stays held by the request tracker. On ``SFR_FULL``, or with no eviction tracker free, it sends
+``SF_ACQ`` again after a tracker with a way in that set ends.
+
+Each request tracker that holds a way shows it on ``way_hold_o``, from the cycle after the filter's
+answer until it ends. The filter treats these ways as busy.
+
+An eviction tracker is active once no other request or eviction tracker of its line is ahead of it.
+It sends ``SF_EVICT`` to read the victim's holders at the held way, snoops every holder, waits for the
+PENDING owner's release-class message, and then sends ``SF_FINAL`` on the requester's behalf, which
+writes the requester's line and state into the way. The request tracker then goes on.
+
+An admitted release-class message takes the write entry that the scheduler named and sends
+``SF_REL``. ``SFR_APPLIED`` and ``SFR_STALE`` decide whether a write-line is written. The result,
+the H10 and H11 checks and the refusal bits decide ``skip``, and the entry is passed to the memory
+port in the order of the filter's answers, which is the application order. A release takes no
+write entry. Every
+``SFR_APPLIED`` wakes the active tracker of that line that waits for that agent and clears the owner
+in its view. Completions come back in order and become write-acks (write-lines only).
+
+A request tracker that needs memory data sends its read only when the CAM finds no write entry of
+its line that is waiting for its memory response. Its answer leaves after its data has left.
+
+Snoop filter
+------------
+
+The filter holds 1,024 sets of 8 ways in four banks by the low two set bits. Each bank is a single-port
+RAM behind ``ckb_ram_1rw``, 256 rows of one whole set. An entry is valid, tag (24 bits), presence
+(``NumAgents`` bits), owner valid and owner (4 bits), with odd parity per byte of the entry.
+
+Operations pass a four-stage pipeline:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - S0
+     - pick one operation: a forced walk slot, else ``SF_REL``, else ``SF_FINAL`` or ``SF_EVICT``,
+       else ``SF_ACQ``, else an idle walk slot. Hold it if its set matches an operation in S1 to S3,
+       or if its bank is written in the cycle it would read
+   * - S1
+     - read the set from its bank
+   * - S2
+     - check parity, compare the tags, mask the bits of agents under link-down, build the busy ways
+       from ``way_hold_i`` and from the operations of the same set ahead of it, decide the result and
+       the new set
+   * - S3
+     - write the set back when it changed, and present the result to the transaction table
+
+An operation on a set therefore reads it only after every earlier operation on that set has written
+it. Release-class operations take S0 ahead of acquire-class ones (the release-class bypass). The
+walk takes S0 when nothing else wants it, and at least once in every 8 cycles.
+
+``SF_ACQ`` of agent *a* for line *L*:
+
+- hit, and the request needs no snoop and no wait: the final state is written, ``SFR_DONE``, way held;
+- hit, and holders to snoop: ``SFR_SNOOP`` with the holders, nothing written, way held;
+- hit, *a* is the owner and the request is not a read-once: ``SFR_WAIT``, nothing written;
+- miss, read-once: ``SFR_DONE``, no way;
+- miss, a free way: the way is written with *L* and the final state, ``SFR_DONE``, way held;
+- miss, no free way, an idle way: ``SFR_VICTIM`` with that way's line and holders, way held;
+- miss, no idle way: ``SFR_FULL``.
+
+``SF_REL`` of agent *a*: if the line hits and its owner is *a*, the owner is cleared, the way is freed
+when it then has no holders and no request tracker holds it, and the result is ``SFR_APPLIED``.
+Otherwise ``SFR_STALE``. ``SF_FINAL`` writes the final state of its kind at the given way, clears the
+``returned`` agents, and frees the way when nothing is left and no other tracker holds it. A final
+state of a hand-over also writes the tag. ``SF_EVICT`` returns the holders at the given way.
+
+The walk visits sets in order. An agent whose link goes down joins the walk and is cleared from every
+set it passes. The agent is done once the walk has passed every set since it joined, so at most
+1,024 walk slots after it joined. The reset walk writes every set with no valid way before any link
+comes up.
+
+Signals between units
+---------------------
+
+Arrays over agents are ``[NumAgents-1:0]``. Where one unit sends to one agent at a time, it drives a
+single valid, an agent number and a payload, and the transfer happens when the named agent's ready is
+high (``snp_*`` and ``dato_*`` below). Every admission and answer listed as never stalled must be
+taken in the cycle it is offered.
+
+.. list-table::
+   :header-rows: 1
+
+   * - From, to
+     - Signals
+     - Meaning
+   * - ports to arb
+     - ``acq_valid``, ``acq`` (``ckb_hn_req_t``), ``acq_ready``; ``rel_valid``, ``rel``, ``rel_ready``,
+       ``rel_entry``; ``lock_valid``, ``lock`` (``ckb_hn_lock_msg_t``), ``lock_ready``; ``up``
+     - queue heads per agent, as at the agent port
+   * - arb to trk
+     - ``adm_acq_valid``, ``adm_acq`` (``ckb_hn_req_t``); ``adm_rel_valid``, ``adm_rel``,
+       ``adm_rel_entry`` (``WrEntW``)
+     - one admission of each class per cycle, never stalled. ``adm_rel_entry`` is the write entry of a
+       write-line
+   * - trk to arb
+     - ``trk_free``, ``trk_count`` (per agent, ``ReqTrkW+1``), ``wr_free``, ``wr_free_entry``
+     - a request tracker is free, trackers held per agent, a write entry is free and its index. Each
+       is registered and already counts an admission made in the cycle before
+   * - regs to arb
+     - ``cfg`` (``ckb_hn_cfg_t``), ``trk_cap`` (per agent, ``ReqTrkW+1``)
+     - range, lock window, tracker caps
+   * - arb to lock
+     - ``lock_msg_valid``, ``lock_msg``, ``lock_msg_ready``
+     - one lock message per cycle
+   * - trk to sf
+     - ``sf_req_valid``, ``sf_req`` (``ckb_hn_sf_req_t``), ``sf_req_ready``
+     - one operation per cycle
+   * - sf to trk
+     - ``sf_rsp_valid``, ``sf_rsp`` (``ckb_hn_sf_rsp_t``)
+     - results in operation order, never stalled
+   * - trk to sf
+     - ``way_hold`` (``[NumReqTrk]`` of ``ckb_hn_way_hold_t``)
+     - ways held by request trackers
+   * - trk to ports
+     - ``snp_valid``, ``snp_agent``, ``snp`` (``ckb_hn_snp_t``); ``snp_ready`` per agent
+     - one snoop per cycle
+   * - ports to trk
+     - ``srsp_valid``, ``srsp`` (``ckb_hn_srsp_t``) per agent
+     - every agent's snoop response each cycle, never stalled
+   * - trk to ports
+     - ``rsp_valid``, ``rsp`` (``ckb_hn_rsp_t``), ``rsp_ready`` per agent
+     - grants, error grants and write-acks, source 0 of the port
+   * - lock to ports
+     - ``lrsp_valid``, ``lrsp`` (``ckb_hn_rsp_t``), ``lrsp_ready`` per agent
+     - lock-grants, source 1 of the port
+   * - trk to mem
+     - ``mrd_valid``, ``mrd`` (``ckb_hn_mem_rd_t``), ``mrd_ready``
+     - a line read, or an error answer with ``err`` set
+   * - mem to trk
+     - ``mrd_done_valid``, ``mrd_done_trk`` (``ReqTrkW``)
+     - both beats of the tracker's data have left, or were dropped for a down agent
+   * - trk to mem
+     - ``mwr_valid``, ``mwr`` (``ckb_hn_mem_wr_t``), ``mwr_ready``
+     - write entries in application order
+   * - mem to trk
+     - ``mwr_done_valid``, ``mwr_done`` (``ckb_hn_mem_wdone_t``)
+     - completions in application order, never stalled
+   * - ports to mem
+     - ``wdata_valid``, ``wdata`` (``ckb_hn_wbeat_t``), OR of the ports
+     - write data into the write buffer, never stalled
+   * - mem to ports
+     - ``dato_valid``, ``dato_agent``, ``dato`` (``ckb_hn_beat_t``); ``dato_ready`` per agent
+     - one data beat per cycle
+   * - ports to trk, sf, mem, lock
+     - ``down`` per agent
+     - link-down work in progress for the agent
+   * - trk, sf, lock to ports
+     - ``trk_drained``, ``walk_done``, ``lock_done`` per agent, ANDed into ``down_done``
+     - the unit has finished the agent's link-down work
+   * - sf to ports
+     - ``init_done``
+     - the reset walk has ended, links may come up
+   * - units to safety
+     - ``fault`` (``ckb_hn_fault_t``), one per unit and per port
+     - fault events
+   * - safety to units
+     - ``tick``, ``inj`` (``ckb_hn_inj_t``); ``inj_fire`` back
+     - prescaler tick, injection arm
+   * - safety to ports
+     - ``contain`` per agent, ``fatal_down``
+     - take the agent's link down, take every link down
+   * - units to regs
+     - ``stale_event``, ``evict_event``, ``refuse_event``, ``lgrant_event``, ``lock_err_event``
+     - counter increments
