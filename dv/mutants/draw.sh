@@ -1,16 +1,29 @@
 #!/usr/bin/env bash
 # Draw one-line faults for a unit and append them to the mutant table.
-# usage: dv/mutants/draw.sh UNIT COUNT TEST
+# usage: dv/mutants/draw.sh [--table FILE] [--kind control|data] UNIT[,UNIT...] COUNT TEST
 # UNIT is a folder of rtl/, or a block held in rtl/*/ckb_UNIT.sv and rtl/*/ckb_UNIT_*.sv.
-# Half of the lines come from control logic (conditions, handshakes, states), half from the rest.
-# The draw is seeded, so the same tree gives the same rows.
+# Half of the lines come from control logic (conditions, handshakes, states), half from the rest,
+# or all from one kind with --kind. The draw is seeded, so the same tree gives the same rows.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
-unit=$1
+table=dv/mutants/table.tsv
+only_kind=""
+while [[ $# -gt 0 && $1 == --* ]]; do
+  case $1 in
+    --table) table=$2 ;;
+    --kind) only_kind=$2 ;;
+    *) echo "unknown option $1" >&2; exit 1 ;;
+  esac
+  shift 2
+done
+[[ -z $only_kind || $only_kind == control || $only_kind == data ]] ||
+  { echo "kind is control or data, not $only_kind" >&2; exit 1; }
+(($# == 3)) || { echo "usage: draw.sh [--table FILE] [--kind control|data] UNIT[,UNIT...] COUNT TEST" >&2; exit 1; }
+
+unit_list=$1
 count=$2
 test_name=$3
-table=dv/mutants/table.tsv
 seed=${MUTANT_SEED:-20261220}
 
 # Operators in a fixed order: the first that applies to the drawn line is used
@@ -28,18 +41,40 @@ pick_operator() {
   return 1
 }
 
-if [[ -d rtl/$unit ]]; then
-  files=(rtl/"$unit"/*.sv)
-else
-  files=($(ls rtl/*/ckb_"$unit".sv rtl/*/ckb_"$unit"_*.sv 2>/dev/null || true))
-fi
-((${#files[@]})) || { echo "no files for unit $unit" >&2; exit 1; }
+files=()
+IFS=, read -r -a units <<< "$unit_list"
+for unit in "${units[@]}"; do
+  if [[ -d rtl/$unit ]]; then
+    found=(rtl/"$unit"/*.sv)
+  else
+    found=($(ls rtl/*/ckb_"$unit".sv rtl/*/ckb_"$unit"_*.sv 2>/dev/null || true))
+  fi
+  ((${#found[@]})) || { echo "no files for unit $unit" >&2; exit 1; }
+  files+=("${found[@]}")
+done
 
-# Code lines only: no comments, declarations, assertions, ports or instance connections
+# Every line of an assertion, assumption or cover statement, to the parenthesis that closes it,
+# and of property and sequence blocks, as FILE:LINE
+checks() {
+  awk '
+    FNR == 1 { depth = 0; inside = 0; block = 0 }
+    /^[ \t]*(property|sequence)[ \t]/ { block = 1 }
+    block { print FILENAME ":" FNR; if ($0 ~ /end(property|sequence)/) block = 0; next }
+    !inside && /`CKB_(ASSERT|COVER)|(^|[^a-z_])(assert|assume|cover)([^a-z_]|$)/ { inside = 1; depth = 0 }
+    inside {
+      print FILENAME ":" FNR
+      depth += gsub(/\(/, "(") - gsub(/\)/, ")")
+      if (depth <= 0) inside = 0
+    }
+  ' "${files[@]}"
+}
+
+# Code lines only: no comments, declarations, checks, ports or instance connections
 candidates() {
   grep -nH -E "==|!=|&&|\|\||1'b[01]| \+ 1| & | \| |'[01]| !| ~" "${files[@]}" |
     grep -v -E ':[0-9]+:\s*(//|`CKB|input|output|logic|localparam|parameter|typedef|\.[a-z_]+\s*\()' |
-    grep -v -E 'assert|cover|assume' || true
+    grep -v -E 'assert|cover|assume' |
+    awk -F: 'NR == FNR { check[$0] = 1; next } !check[$1 ":" $2]' <(echo; checks) - || true
 }
 
 control_re='if \(|case|_valid|_ready|state|\?|_en|_q <=|_d ='
@@ -55,7 +90,13 @@ for kind in control data; do
     want=$half
     pool=$(candidates | grep -v -E "$control_re" || true)
   fi
-  [[ -n $pool ]] || { echo "no $kind lines in $unit" >&2; exit 1; }
+  if [[ -n $only_kind && $kind == "$only_kind" ]]; then
+    want=$count
+  elif [[ -n $only_kind ]]; then
+    want=0
+  fi
+  ((want > 0)) || continue
+  [[ -n $pool ]] || { echo "no $kind lines in $unit_list" >&2; exit 1; }
   drawn=0
   while IFS= read -r row && ((drawn < want)); do
     file=${row%%:*}
