@@ -42,6 +42,7 @@ module ckb_wr_btable
 );
 
   localparam int unsigned SlotIdxW = $clog2(NumSlots);
+  localparam int unsigned SlotSpan = 2 ** SlotIdxW;  // every value of a slot index
   localparam int unsigned CntW = 7;
   localparam int unsigned PortIdxW = (NumPorts > 1) ? $clog2(NumPorts) : 1;
 
@@ -90,6 +91,32 @@ module ckb_wr_btable
   logic [DomW-1:0] obs_key_q[NumPorts];
   logic [NumPorts-1:0] obs_take;
   logic [PortIdxW-1:0] obs_port;
+
+  // SLOT READS IN RANGE
+  // Slot indexes are wider than the table, so every array read by one is padded with zeros up to
+  // the index's span. An index past the last slot then reads zero instead of an undefined value,
+  // and the netlist can be proved against the RTL without don't-care outputs.
+  logic [SlotSpan-1:0] err_view, decerr_view, link_sent_view;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [SlotSpan-1:0] sent_view;  // read by the one-port build only
+  // verilator lint_on UNUSEDSIGNAL
+  logic [AxiIdW-1:0] id_view[SlotSpan];
+  logic [DomW-1:0] key_view[SlotSpan];
+
+  assign err_view = SlotSpan'(err_q);
+  assign decerr_view = SlotSpan'(decerr_q);
+  assign sent_view = SlotSpan'(sent_q);
+  assign link_sent_view = SlotSpan'(link_sent_q);
+
+  for (genvar s = 0; s < SlotSpan; s++) begin : g_view
+    if (s < NumSlots) begin : g_slot
+      assign id_view[s]  = id_q[s];
+      assign key_view[s] = key_q[s];
+    end else begin : g_pad
+      assign id_view[s]  = '0;
+      assign key_view[s] = '0;
+    end
+  end
 
   assign evt_first = evt_i.valid && evt_i.first;
   assign evt_key = (NumPorts > 1) ? {evt_i.port, evt_i.id[3:0]} : DomW'(evt_i.id);
@@ -239,7 +266,7 @@ module ckb_wr_btable
     if (NumPorts > 1) begin : g_head
       assign turn[s] = head_q[s];
     end else begin : g_early
-      assign turn[s] = head_q[s] || (pred_valid_q[s] && sent_q[pred_q[s]]);
+      assign turn[s] = head_q[s] || (pred_valid_q[s] && sent_view[pred_q[s]]);
     end
   end
 
@@ -256,7 +283,7 @@ module ckb_wr_btable
       end
     end else begin
       for (int unsigned k = 0; k < NumDom; k++) begin
-        if (key_tail_valid_q[k] && link_sent_q[key_tail_q[k]]) begin
+        if (key_tail_valid_q[k] && link_sent_view[key_tail_q[k]]) begin
           key_tail_valid_q[k] <= 1'b0;
         end
       end
@@ -269,7 +296,7 @@ module ckb_wr_btable
           head_q[s] <= !evt_tail_live;
           pred_valid_q[s] <= evt_tail_live;
           pred_q[s] <= key_tail_q[evt_key];
-        end else if (pred_valid_q[s] && link_sent_q[pred_q[s]]) begin
+        end else if (pred_valid_q[s] && link_sent_view[pred_q[s]]) begin
           head_q[s] <= 1'b1;
           pred_valid_q[s] <= 1'b0;
         end
@@ -307,8 +334,8 @@ module ckb_wr_btable
     assign b_sel_load[p] = cand_any && (!b_valid_q[p] || b_fire[p]) &&
         !(obs_pend_q[p] && !obs_take[p]) && !((NumPorts > 1) && b_fire[p]);
     assign b_fire[p] = b_valid_q[p] && b_ready_i[p];
-    assign resp = decerr_q[b_slot_q[p]] ? AXI_RESP_DECERR :
-        (err_q[b_slot_q[p]] ? AXI_RESP_SLVERR : AXI_RESP_OKAY);
+    assign resp = decerr_view[b_slot_q[p]] ? AXI_RESP_DECERR :
+        (err_view[b_slot_q[p]] ? AXI_RESP_SLVERR : AXI_RESP_OKAY);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -329,7 +356,7 @@ module ckb_wr_btable
           obs_pend_q[p] <= 1'b1;
           obs_slot_q[p] <= b_slot_q[p];
           obs_resp_q[p] <= resp;
-          obs_key_q[p]  <= key_q[b_slot_q[p]];
+          obs_key_q[p]  <= key_view[b_slot_q[p]];
         end else if (obs_take[p]) begin
           obs_pend_q[p] <= 1'b0;
         end
@@ -337,7 +364,7 @@ module ckb_wr_btable
     end
 
     assign b_valid_o[p] = b_valid_q[p];
-    assign b_id_o[p] = id_q[b_slot_q[p]];
+    assign b_id_o[p] = id_view[b_slot_q[p]];
     assign b_resp_o[p] = resp;
   end
 
