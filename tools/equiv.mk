@@ -5,14 +5,6 @@ EQUIV_THREADS ?= 3
 EQUIV_RSS_GB ?= 12
 EQUIV_RESET_CYCLES ?= 4
 
-# $(call equiv_netlist,WORK,TOP,FILELIST,NETLIST,STAGES,CLOCK,RESET,LIBS,IGNORED_CELLS)
-# Reference from the RTL, job file and proof in WORK, after RESET (NAME=LEVEL) is held for
-# EQUIV_RESET_CYCLES. STAGES and IGNORED_CELLS may be empty.
-equiv_netlist = tools/equiv.sh --work $(1) --top $(2) --files $(3) --netlist $(4) \
-  $(if $(strip $(5)),--stages $(5)) $(if $(strip $(9)),--ignore "$(strip $(9))") --clock $(6) \
-  --reset $(7) --reset-cycles $(EQUIV_RESET_CYCLES) --wall $(EQUIV_WALL_S) --threads $(EQUIV_THREADS) \
-  --rss $(EQUIV_RSS_GB) $(addprefix --lib ,$(8))
-
 # $(call equiv_netlists,WORK,TOP,GOLDEN,NETLIST,CLOCK,LIBS,IGNORED_CELLS)
 # NETLIST against the GOLDEN netlist it came from, register by register.
 equiv_netlists = tools/equiv.sh --work $(1) --top $(2) --golden $(3) --netlist $(4) \
@@ -38,12 +30,5 @@ equiv_boxed = tools/equiv.sh --work $(1) --top $(2) --param "$(3)" --files $(4) 
   --reset-cycles $(if $(filter none,$(8)),0,$(EQUIV_RESET_CYCLES)) --wall $(EQUIV_UNIT_WALL_S) \
   --threads $(EQUIV_THREADS) --rss $(EQUIV_RSS_GB) $(addprefix --lib ,$(9))
 
-# $(call equiv_resynth,WORK,TOP,GOLDEN,NETLIST,CLOCK,RESET,LIBS)
-# NETLIST against GOLDEN, two syntheses of one design that need not keep the same registers, after
-# RESET is held for EQUIV_RESET_CYCLES.
-equiv_resynth = tools/equiv.sh --work $(1) --top $(2) --golden $(3) --netlist $(4) --free-registers \
-  --clock $(5) --reset $(6) --reset-cycles $(EQUIV_RESET_CYCLES) --wall $(EQUIV_WALL_S) \
-  --threads $(EQUIV_THREADS) --rss $(EQUIV_RSS_GB) $(addprefix --lib ,$(7))
-
-# Proves a netlist with kept modules level by level, given the three commands above as templates
+# Proves a netlist with kept modules level by level, given the commands above as templates
 EQUIV_LEVELS = python3 tools/equiv_hier.py prove

@@ -145,7 +145,8 @@ def verdict(work):
 
 
 # Every kept module is proved against its RTL module at the parameters of its instance, with the
-# kept modules below it as boxes, from the top down. The top runs from power-up without a reset.
+# kept modules below it as boxes, from the top down. The top and the modules of --power-up run
+# from power-up without a reset.
 def prove(args):
     modules, order = read_modules(args.netlist)
     units = args.units.split()
@@ -171,7 +172,8 @@ def prove(args):
         with open(f"{work}/boxes.txt", "w") as listing:
             for child, (box, child_rtl, child_parameters) in pairs.items():
                 print(child, box, child_rtl, child_parameters, file=listing)
-        run(args.top_proof if module == args.top else args.unit_proof, values)
+        from_power_up = module == args.top or unit_of(module, args.power_up.split()) is not None
+        run(args.top_proof if from_power_up else args.unit_proof, values)
         lines.append(verdict(f"{work}/proof"))
         queue.extend((child, child_rtl, child_parameters)
                      for child, (_, child_rtl, child_parameters) in pairs.items())
@@ -196,6 +198,7 @@ def main():
     step.add_argument("--reference", required=True, help="command that writes a reference")
     step.add_argument("--top-proof", required=True, help="command that proves the top")
     step.add_argument("--unit-proof", required=True, help="command that proves a kept module")
+    step.add_argument("--power-up", default="", help="kept modules proved from power-up")
     step.set_defaults(run=prove)
     args = parser.parse_args()
     args.run(args)

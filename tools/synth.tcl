@@ -43,7 +43,7 @@ foreach dir $includes {
 }
 
 # Kept modules keep the ports of their text and no logic crosses their borders, so each can be
-# proved alone against its RTL. The netlist of layout is built flat, without this.
+# proved alone against its RTL, and layout carries them to the routed netlist.
 set apart_option {}
 if {[llength $opt(keep)] > 0} {
   set_keep_hierarchy -ports {*}$opt(keep)
