@@ -4,6 +4,22 @@
 set clock_period 1739.0
 create_clock -name clk_i -period $clock_period [get_ports clk_i]
 
+# NEIGHBOURS' CLOCK
+# The blocks on our ports sit at the end of a clock tree of their own, so the port budgets count
+# from a virtual clock whose source latency is our own insertion delay at the slow corner (313 to
+# 361 ps on the one-port layout, 363 to 415 ps on the four-port one). Counted from the ideal clock
+# at the port, every input would need some 300 ps of hold buffers.
+# One value serves both builds and both corners. The tree is about 200 ps at the fast corner,
+# where 380 ps left outputs 9 ps short of hold, so the value is the middle of the one-port range.
+set tree_insertion 340.0
+create_clock -name clk_ports -period $clock_period
+set_clock_latency -source $tree_insertion [get_clocks clk_ports]
+
+# Until the tree is built clk_i is ideal. Giving it the same latency keeps the port paths of
+# synthesis and placement as they will be once the tree is in, and the propagated clock replaces
+# it from clock tree synthesis on.
+set_clock_latency $tree_insertion [get_clocks clk_i]
+
 # PORT BUDGETS
 set input_delay_max [expr {0.30 * $clock_period}]
 set input_delay_min [expr {0.05 * $clock_period}]
@@ -11,10 +27,10 @@ set output_delay_max [expr {0.30 * $clock_period}]
 set output_delay_min [expr {0.05 * $clock_period}]
 
 set input_ports [delete_from_list [all_inputs] [get_ports clk_i]]
-set_input_delay -max $input_delay_max -clock clk_i $input_ports
-set_input_delay -min $input_delay_min -clock clk_i $input_ports
-set_output_delay -max $output_delay_max -clock clk_i [all_outputs]
-set_output_delay -min $output_delay_min -clock clk_i [all_outputs]
+set_input_delay -max $input_delay_max -clock clk_ports $input_ports
+set_input_delay -min $input_delay_min -clock clk_ports $input_ports
+set_output_delay -max $output_delay_max -clock clk_ports [all_outputs]
+set_output_delay -min $output_delay_min -clock clk_ports [all_outputs]
 
 # PORT ELECTRICAL
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $input_ports

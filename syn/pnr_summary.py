@@ -50,6 +50,17 @@ def drc_count(reports, logs):
     return max(listed, int(counts[-1]))
 
 
+def hold_buffers(logs):
+    """Buffers that hold repair put in, at clock tree synthesis and after global routing."""
+    total = 0
+    for name in ("4_1_cts.log", "5_1_grt.log"):
+        text = read_text(logs / name)
+        if "repair_timing" not in text:
+            fail(f"no timing repair in {logs / name}")
+        total += sum(int(count) for count in re.findall(r"Inserted (\d+) hold buffers", text))
+    return total
+
+
 def collect(work, variant):
     base = Path(work)
     reports = base / "reports" / "asap7" / variant / "base"
@@ -75,6 +86,7 @@ def collect(work, variant):
     lines.append(f"cells: {int(number(final, 'cells', final_file))}")
     lines.append(f"area (um2): {number(final, 'area_um2', final_file):.1f}")
     lines.append(f"core area (um2): {number(final, 'core_um2', final_file):.1f}")
+    lines.append(f"hold buffers: {hold_buffers(logs)}")
     lines.append(f"DRC violations: {drc_count(reports, logs)}")
     lines.append(f"unrouted nets: {int(number(final, 'unrouted_nets', final_file))}")
 

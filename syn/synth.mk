@@ -24,11 +24,21 @@ SYN_LEFS = $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef \
   $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 SYN_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
+# KEPT UNITS
+# The units keep the ports of their text and nothing is optimised across their borders, so layout
+# carries the same modules and each is proved against its RTL alone. Inside the write and read
+# engines their parts are kept as well, because the engines whole took the equivalence checker far
+# longer. The reset synchronizer is kept as the wrapper it is.
+SYN_KEEP_x1 ?= ckb_rst_sync ckb_fe ckb_wr ckb_rd ckb_fab ckb_safety ckb_regs ckb_ctrl \
+  ckb_order_chain ckb_wr_alloc ckb_wr_trk ckb_wr_snoop ckb_wr_commit ckb_wr_btable \
+  ckb_rd_trk ckb_rd_gen ckb_rd_out
+SYN_KEEP_x4 ?= $(SYN_KEEP_x1) ckb_port_arb
+
 .PHONY: synth
 
 synth: $(addprefix synth-,$(SYN_VARIANTS))
 
-# Each variant is synthesized from its own file list into build/syn/VARIANT.
+# Each variant is synthesized from its own file list into build/syn/VARIANT, with its units kept.
 # The run fails if an input or report is missing, or if any of the three setup
 # figures at the slow corner is negative: the estimate after layout, the
 # netlist with wires by fan-out, and the netlist without wire load. Hold
@@ -40,7 +50,7 @@ synth-%:
 	  test -f $$file || { echo "synth: missing $$file"; exit 1; }; done
 	@rm -rf $(SYN_OUT)/$*
 	@mkdir -p $(SYN_OUT)/$*/synth
-	$(call synth_netlist,rtl/ckb_iob_$*.f,ckb_iob_$*,$(SYN_SDC),$(SYN_OUT)/$*/synth,$(SYN_SLOW_LIBS),$(SYN_MACRO_LIBS),$(SYN_LEFS),$(SYN_DONT_USE),rst_ni) || \
+	$(call synth_netlist,rtl/ckb_iob_$*.f,ckb_iob_$*,$(SYN_SDC),$(SYN_OUT)/$*/synth,$(SYN_SLOW_LIBS),$(SYN_MACRO_LIBS),$(SYN_LEFS),$(SYN_DONT_USE),rst_ni,$(SYN_KEEP_$*)) || \
 	  { tail -20 $(SYN_OUT)/$*/synth/synth.log; exit 1; }
 	$(call sta_netlist,$(SYN_OUT)/$*/synth/ckb_iob_$*.v,ckb_iob_$*,$(SYN_SDC),$(SYN_OUT)/$*/sta_slow,$(SYN_SLOW_LIBS) $(SYN_MACRO_LIBS)) || \
 	  { tail -20 $(SYN_OUT)/$*/sta_slow/sta.log; exit 1; }

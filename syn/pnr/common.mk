@@ -3,6 +3,10 @@ export PLATFORM = asap7
 export SDC_FILE = $(PNR_ROOT)/syn/ckb_iob.sdc
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 
+# The netlist keeps its units as modules, and layout keeps them with their ports, so the routed
+# netlist has the units that are proved against the RTL.
+export OPENROAD_HIERARCHICAL = 1
+
 # MACROS
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
