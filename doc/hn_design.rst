@@ -183,8 +183,9 @@ An admitted release-class message takes the write entry that the scheduler named
 the H10 and H11 checks and the refusal bits decide ``skip``, and the entry is passed to the memory
 port in the order of the filter's answers, which is the application order. A release takes no
 write entry. Every
-``SFR_APPLIED`` wakes the active tracker of that line that waits for that agent and clears the owner
-in its view. Completions come back in order and become write-acks (write-lines only).
+``SFR_APPLIED`` clears that agent from the owner view of the active tracker of that line, whether it
+waits yet or not, ends its owner wait, and wakes a tracker of that line waiting under H5 for that
+agent. A later PENDING from that agent then ends its snoop at once. Completions come back in order and become write-acks (write-lines only).
 
 A request tracker that needs memory data sends its read only when the CAM finds no write entry of
 its line that is waiting for its memory response. Its answer leaves after its data has left.
@@ -196,7 +197,7 @@ The filter holds 1,024 sets of 8 ways in four banks by the low two set bits. Eac
 RAM behind ``ckb_ram_1rw``, 256 rows of one whole set. An entry is valid, tag (24 bits), presence
 (``NumAgents`` bits), owner valid and owner (4 bits), with odd parity per byte of the entry.
 
-Operations pass a four-stage pipeline:
+Operations pass a five-stage pipeline:
 
 .. list-table::
    :header-rows: 1
@@ -204,21 +205,31 @@ Operations pass a four-stage pipeline:
    * - Stage
      - Work
    * - S0
-     - pick one operation: a forced walk slot, else ``SF_REL``, else ``SF_FINAL`` or ``SF_EVICT``,
-       else ``SF_ACQ``, else an idle walk slot. Hold it if its set matches an operation in S1 to S3,
-       or if its bank is written in the cycle it would read
+     - pick one operation: the reset walk, else a forced walk slot, else the table's offer, else an
+       idle walk slot. Hold it if its set matches an operation in S1 to S4
    * - S1
-     - read the set from its bank
+     - read the set from its bank, and build the busy ways of the set from ``way_hold_i``. Hold here
+       in a cycle where S4 writes the same bank
    * - S2
-     - check parity, compare the tags, mask the bits of agents under link-down, build the busy ways
-       from ``way_hold_i`` and from the operations of the same set ahead of it, decide the result and
-       the new set
+     - check parity, mask the bits of agents under link-down, compare the tags, pick the free way and
+       the victim
    * - S3
-     - write the set back when it changed, and present the result to the transaction table
+     - decide the result and build the new set and its parity
+   * - S4
+     - write the set back when it changed and held no parity error, and present the result
 
-An operation on a set therefore reads it only after every earlier operation on that set has written
-it. Release-class operations take S0 ahead of acquire-class ones (the release-class bypass). The
-walk takes S0 when nothing else wants it, and at least once in every 8 cycles.
+An operation taken in cycle *t* has its result in cycle *t* + 4, later only by bank holds. An
+operation on a set therefore reads it only after every earlier operation on that set has written it,
+and a result leaves S4 at least two cycles before the next operation of the set reads its busy ways,
+so the table's hold is in place by then. The table offers its highest-priority operation every cycle
+(``SF_REL``, then ``SF_FINAL`` or ``SF_EVICT``, then ``SF_ACQ``), and an offer that is not taken may
+change in the next cycle. This is the release-class bypass.
+
+The walk keeps a budget that is set to 7 when a walk starts, drops by one each cycle, and gains 7 at
+each walk slot from the lower of its value and zero. The slot is forced while the budget is zero or
+less, and from a budget of 4 the table's operations on the walk's next set are refused, so the set
+hold never delays the forced slot. A slot that a bank hold delays is paid back by a shorter next gap,
+so 1,024 walk slots take at most 1,024 times 8 cycles and a few more.
 
 ``SF_ACQ`` of agent *a* for line *L*:
 
@@ -265,9 +276,11 @@ taken in the cycle it is offered.
      - one admission of each class per cycle, never stalled. ``adm_rel_entry`` is the write entry of a
        write-line
    * - trk to arb
-     - ``trk_free``, ``trk_count`` (per agent, ``ReqTrkW+1``), ``wr_free``, ``wr_free_entry``
-     - a request tracker is free, trackers held per agent, a write entry is free and its index. Each
-       is registered and already counts an admission made in the cycle before
+     - ``trk_free`` (``ReqTrkW+1``), ``trk_count`` (per agent, ``ReqTrkW+1``), ``wr_free``,
+       ``wr_free_entry``
+     - free request trackers, trackers held per agent (answered or not), a write entry is free and
+       its index. Each is a register of the table and does not yet count the admission the scheduler
+       made in the cycle before, so the scheduler counts that one itself
    * - regs to arb
      - ``cfg`` (``ckb_hn_cfg_t``), ``trk_cap`` (per agent, ``ReqTrkW+1``)
      - range, lock window, tracker caps
@@ -329,8 +342,9 @@ taken in the cycle it is offered.
      - ``tick``, ``inj`` (``ckb_hn_inj_t``); ``inj_fire`` back
      - prescaler tick, injection arm
    * - safety to ports
-     - ``contain`` per agent, ``fatal_down``
-     - take the agent's link down, take every link down
+     - ``take_down`` per agent
+     - take the agent's link down (containment until the port shows its link-down work, the
+       ``AGENT_OFFLINE`` register, or a memory write error until reset)
    * - units to regs
      - ``stale_event``, ``evict_event``, ``refuse_event``, ``lgrant_event``, ``lock_err_event``
      - counter increments

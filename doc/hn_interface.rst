@@ -236,21 +236,26 @@ Waits:
 - H5. A read-shared, get-ownership or read-unique from the recorded owner first waits until a
   release-class message from that owner has been applied, and is then decided again on the entry as
   it stands. A read-once never snoops its requester and never waits for it.
-- A snoop answered RETURNED removes that agent's copy. PENDING from the owner makes the request wait
-  until that agent is no longer the owner, which may already be the case when PENDING arrives.
-  PENDING from an agent that is not the owner ends that snoop at once. The request goes on once
-  every snoop is answered and no wait remains.
+- A snoop answered RETURNED removes that agent's copy. A snooped sharer is removed on either
+  answer. PENDING from the owner makes the request wait until that agent is no longer the owner,
+  which may already be the case when PENDING arrives, because a release-class message from it was
+  applied after the request was decided. PENDING from an agent that is not the owner ends that snoop
+  at once. The request goes on once every snoop is answered and no wait remains.
+- A read-once that snoops nobody leaves the entry as it is, also when the reader is the owner.
 - A memory read of a line waits until every write of that line applied before it has its AXI write
   response, so a read returns every write applied at the home before it.
 
-A request that must record *a* on a line with no entry takes a free way of the line's set. If every
-way holds a line, a victim is chosen among the ways whose lines have no transaction in progress. An
-eviction tracker then takes the victim line, which from then on counts as a transaction of that line,
-snoops every holder of the victim, waits for every PENDING owner's release-class message, and hands
-the way to the request. The victim's way stays reserved until that hand-over, and nothing else can
-take or free it. If every way of the set belongs to a line with a transaction in progress, or no
-eviction tracker is free, the request waits until one ends. The victim choice among idle ways is
-free.
+A request that must record *a* on a line with no entry takes a free way of the line's set. A way is
+free when it holds no line, or holds a line that no agent holds any more and that no request holds.
+If no way is free, a victim is chosen among the ways that no request holds. A request holds a way
+from the moment the snoop filter gives it one (a hit, an allocation or a victim) until it ends. An
+eviction tracker then takes the victim line, which from then on counts as a transaction of that line
+and runs after any request of that line already admitted. It reads the victim's holders as they
+stand once it runs, snoops every one of them, waits for every PENDING owner's release-class message,
+and hands the way to the request. The victim's way stays reserved until that hand-over, and nothing
+else can take or free it. If every way of the set is held, or no eviction tracker is free, the
+request waits until a request holding a way of that set ends. The victim choice among the ways that
+no request holds is free.
 
 A read-once, a read-shared and a read-unique are answered with two beats of DAT out. A get-ownership
 is answered with a grant on RSP. The answer leaves only after the entry shows the request's outcome.
@@ -273,8 +278,9 @@ release-class messages wait behind it.
   ownership as an applied one would, and is acknowledged with error status (H10).
 - An ordered write-line (``ordered`` set) from an agent that has a refusal for its domain is not
   written, ends ownership as an applied one would, and is acknowledged with error status (H11). The
-  home keeps one refusal per agent and domain. Every error write-ack of an ordered write-line sets
-  it, and it is cleared only when that agent's link goes down.
+  home keeps one refusal per agent and domain. Every ordered write-line that is to be acknowledged
+  with error status sets it when it is applied, before its write-ack leaves, so no later write-line
+  of the domain is written. It is cleared only when that agent's link goes down.
 - A release from the owner clears the owner. From another agent it is stale and counted.
 - Every message that ends an agent's ownership wakes the request on that line that waits for that
   agent (H3, H5).
@@ -367,11 +373,16 @@ then:
 2. counts every snoop outstanding at *a* as RETURNED, so an owner that is *a* no longer holds up any
    request;
 3. ends *a*'s requests without an answer and without recording *a*. A request of *a* that waits
-   behind others on its line ends when its turn comes. Write entries of *a* already applied finish
-   their memory writes and their write-acks are dropped;
+   behind others on its line, waits under H5, or has not yet been decided ends when its turn comes.
+   One that has snoops out still collects their answers and any PENDING owner's release-class
+   message, and then writes the entry's new state without *a* (a get-ownership or read-unique still
+   clears the sharers). One that waits for memory ends without sending data. Write entries of *a*
+   already applied finish their memory writes and their write-acks are dropped. A release-class
+   message of *a* that is decided after the link went down is stale and is dropped;
 4. walks every set of the snoop filter and clears *a* from every entry. The walk takes idle filter
-   slots and at least one slot in every 8 cycles however busy the filter is, so it ends at most 8,200
-   cycles after the link went down. Until it ends, every lookup ignores *a*'s bits and no update sets
+   slots and at least one slot in every 8 cycles on average however busy the filter is, a slot that
+   was held back being paid back by a shorter gap after it, so it ends at most 8,240 cycles after the
+   link went down. Until it ends, every lookup ignores *a*'s bits and no update sets
    them;
 5. ends *a*'s refusals, hands on the locks *a* holds and removes its waiting lock nodes;
 6. raises the acknowledge again once ``agent_link_req_i`` has been seen low and high again (after a
@@ -434,6 +445,9 @@ Where requests meet
      - the request waits until both have arrived, in either order
    * - a read and a write-line of one line whose memory write is not yet answered
      - the read's memory read waits for the write's response and returns its bytes
+   * - a request of line V not yet decided, or waiting under H5, and the choice of V as a victim for
+       another request
+     - the eviction of V runs after the request of V, and snoops the holders that request left
    * - a release-class message and an eviction of its line
      - the message clears the owner, the way stays reserved for the eviction's requester (review
        case HN1)
@@ -505,11 +519,11 @@ at every egress.
      - data sent with error status, logged
    * - memory R data parity
      - data sent with its parity as received, logged
-   * - memory R or B control parity, memory response timeout
+   * - memory R control parity, memory response timeout
      - fatal
-   * - memory ``BRESP`` not OKAY
+   * - memory ``BRESP`` not OKAY, or B control parity
      - fatal: no further memory write is issued, every write-line not yet written is acknowledged with
-       error status, and every link is taken down
+       error status, and every link is taken down and kept down until the home is reset
    * - snoop filter or buffer RAM read parity
      - fatal
    * - stale release-class message, lock error
