@@ -456,8 +456,9 @@ Mutants
 
 ``make mutants`` applies each deliberate test bug of ``dv/mutants/table.tsv`` to a copy of the tree
 and runs the test named in its row. ``dv/mutants/README.rst`` describes the draw, and waivers stand
-in ``dv/mutants/waived.txt`` with their reasons. The port arbiter's share (M31 to M34) runs against
-the port arbiter bench.
+in ``dv/mutants/waived.txt`` with their reasons. The port arbiter's share (M31 to M34 and M40) runs
+against the port arbiter bench. M33 changes an assertion rather than the logic, so M40 was drawn as
+the share's design fault in its place.
 
 Line and branch coverage
 ------------------------
