@@ -206,7 +206,7 @@ Operations pass a five-stage pipeline:
      - Work
    * - S0
      - pick one operation: the reset walk, else a forced walk slot, else the table's offer, else an
-       idle walk slot. Hold it if its set matches an operation in S1 to S4
+       idle walk slot. Hold it if its set matches an operation in S1 to S3
    * - S1
      - read the set from its bank, and build the busy ways of the set from ``way_hold_i``. Hold here
        in a cycle where S4 writes the same bank
@@ -219,9 +219,10 @@ Operations pass a five-stage pipeline:
      - write the set back when it changed and held no parity error, and present the result
 
 An operation taken in cycle *t* has its result in cycle *t* + 4, later only by bank holds. An
-operation on a set therefore reads it only after every earlier operation on that set has written it,
-and a result leaves S4 at least two cycles before the next operation of the set reads its busy ways,
-so the table's hold is in place by then. The table offers its highest-priority operation every cycle
+operation on a set therefore reads it only after every earlier operation on that set has written it.
+The next operation of the set reads its busy ways in S1 no earlier than the cycle after the result,
+which is the first cycle in which the table shows the hold, so the table must show every hold from
+the cycle after the result that gives it. The table offers its highest-priority operation every cycle
 (``SF_REL``, then ``SF_FINAL`` or ``SF_EVICT``, then ``SF_ACQ``), and an offer that is not taken may
 change in the next cycle. This is the release-class bypass.
 

@@ -1,1 +1,3 @@
 rtl/common/macro/fakeregfile_128x64.sv
+rtl/common/macro/fakeram7_256x256.sv
+rtl/common/macro/fakeram7_256x32.sv
