@@ -292,6 +292,8 @@ sends no memory write and is acknowledged once the writes applied before it are 
 Write-acks to one agent leave in the order its write-lines were applied, error write-acks included
 (H7, H9). Memory writes are issued in application order on one write ID.
 
+.. include:: hn_locks.rst
+
 Orders
 ------
 
@@ -519,11 +521,14 @@ at every egress.
      - data sent with error status, logged
    * - memory R data parity
      - data sent with its parity as received, logged
-   * - memory R control parity, memory response timeout
-     - fatal
-   * - memory ``BRESP`` not OKAY, or B control parity
-     - fatal: no further memory write is issued, every write-line not yet written is acknowledged with
-       error status, and every link is taken down and kept down until the home is reset
+   * - memory R control parity, an R beat that answers no read or has the wrong ``RLAST``, memory
+       response timeout
+     - fatal, the R beat is dropped
+   * - memory ``BRESP`` not OKAY, B control parity, or a B that answers no write
+     - fatal: no memory write is issued after the ones already on their way to the pins (at most one
+       AW and the W beats of the writes before it), every write-line not yet written is
+       acknowledged with error status, and every link is taken down and kept down until the home is
+       reset
    * - snoop filter or buffer RAM read parity
      - fatal
    * - stale release-class message, lock error
@@ -535,3 +540,5 @@ A request answered with error status gets two data beats of zeros with ``err`` s
 read-shared, read-unique), a grant with ``err`` set (get-ownership), or a lock-grant with ``err``
 set, and leaves the directory unchanged. Such a request is still admitted in order and counts
 against the agent's tracker cap until it is answered.
+
+.. include:: hn_registers.rst

@@ -1,0 +1,486 @@
+// Hardware-queued locks: lock nodes in flops, arrival-order queues per lock, hand-off and link-down.
+module ckb_hn_lock
+  import ckb_pkg::*;
+  import ckb_hn_pkg::*;
+#(
+    parameter int unsigned NumAgents = 4
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // MESSAGES
+    input  logic             msg_valid_i,
+    input  ckb_hn_lock_msg_t msg_i,
+    output logic             msg_ready_o,
+    // verilator lint_off UNUSEDSIGNAL
+    input  ckb_hn_cfg_t      cfg_i,        // lock window only
+    // verilator lint_on UNUSEDSIGNAL
+
+    // LOCK-GRANTS
+    output logic        [NumAgents-1:0] rsp_valid_o,
+    output ckb_hn_rsp_t [NumAgents-1:0] rsp_o,
+    input  logic        [NumAgents-1:0] rsp_ready_i,
+
+    // LINK-DOWN
+    input  logic [NumAgents-1:0] down_i,
+    output logic [NumAgents-1:0] done_o,
+
+    // FAULTS AND COUNTERS
+    output ckb_hn_fault_t fault_o,        // HFC_LOCK_ERR or HFC_RANGE (agent as index)
+    output logic          grant_event_o,
+    output logic          err_event_o
+);
+
+  localparam int unsigned NumNodes = NumAgents * LocksPerAgent;
+  localparam int unsigned NodeW = $clog2(NumNodes);
+  localparam int unsigned SlotW = $clog2(LocksPerAgent);
+  localparam int unsigned AnsDepth = 4;
+  localparam int unsigned AnsCntW = $clog2(AnsDepth + 1);
+
+  typedef struct packed {
+    logic                 err;
+    logic [TxnW-1:0]      txn;
+    logic [LineAddrW-1:0] laddr;
+  } ans_t;
+
+  // Index of the node marked in a vector with at most one bit set
+  function automatic logic [NodeW-1:0] node_index(input logic [NumNodes-1:0] onehot);
+    logic [NodeW-1:0] index;
+    index = '0;
+    for (int unsigned n = 0; n < NumNodes; n++) begin
+      if (onehot[n]) begin
+        index = index | NodeW'(n);
+      end
+    end
+    return index;
+  endfunction
+
+  logic run_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  logic [MaxAgents-1:0] down_all;
+
+  assign down_all = MaxAgents'(down_i);
+
+  // LOCK NODES
+  // Node n belongs to agent n / LocksPerAgent. The nodes of one lock form a list in arrival
+  // order: the holder first, each node pointing to the next, and the last marked as the tail.
+  logic [NumNodes-1:0] node_valid_q, node_valid_d;
+  logic [NumNodes-1:0] node_held_q, node_held_d;
+  logic [NumNodes-1:0] node_tail_q, node_tail_d;
+  logic [    NodeW-1:0] node_next_q [NumNodes];
+  logic [    NodeW-1:0] node_next_d [NumNodes];
+  logic [LineAddrW-1:0] node_laddr_q[NumNodes];
+  logic [     TxnW-1:0] node_txn_q  [NumNodes];
+  logic [ NumNodes-1:0] node_down;
+
+  for (genvar n = 0; n < NumNodes; n++) begin : g_node_down
+    assign node_down[n] = down_i[n/LocksPerAgent];
+  end
+
+  // New node written by the decision stage
+  logic                 alloc;
+  logic [    NodeW-1:0] alloc_idx;
+  logic [LineAddrW-1:0] alloc_laddr;
+  logic [     TxnW-1:0] alloc_txn;
+
+  always_ff @(posedge clk_i) begin
+    if (alloc) begin
+      node_laddr_q[alloc_idx] <= alloc_laddr;
+      node_txn_q[alloc_idx]   <= alloc_txn;
+    end
+  end
+
+  // STAGE 0: COMPARE
+  // Every node's address is compared with the new message. A node written by the decision stage
+  // in the same cycle is compared with the address it takes.
+  logic                            msg_take;
+  logic                            msg_valid_q;
+  ckb_hn_lock_msg_t                msg_q;
+  logic             [NumNodes-1:0] match_q;
+  logic                            in_window_q;
+  logic             [PageNumW-1:0] msg_page;
+  logic                            ready_q;
+
+  assign msg_ready_o = ready_q;
+  assign msg_take = msg_valid_i && msg_ready_o;
+  assign msg_page = msg_i.laddr[LineAddrW-1-:PageNumW];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      msg_valid_q <= 1'b0;
+    end else begin
+      msg_valid_q <= msg_take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (msg_take) begin
+      msg_q <= msg_i;
+      in_window_q <= (msg_page >= cfg_i.lock_base) && (msg_page <= cfg_i.lock_limit);
+      for (int unsigned n = 0; n < NumNodes; n++) begin
+        if (alloc && (alloc_idx == NodeW'(n))) begin
+          match_q[n] <= (alloc_laddr == msg_i.laddr);
+        end else begin
+          match_q[n] <= (node_laddr_q[n] == msg_i.laddr);
+        end
+      end
+    end
+  end
+
+  // LINK-DOWN REMOVAL
+  // The nodes of agents whose link is down are removed one per cycle, in cycles without a
+  // message. The next candidate is chosen a cycle ahead.
+  logic                rm_valid_q;
+  logic [   NodeW-1:0] rm_idx_q;
+  logic                rm_go;
+  logic                rm_space_q;
+  logic [NumNodes-1:0] rm_cand;
+  logic                rm_found;
+  logic [   NodeW-1:0] rm_next_idx;
+
+  logic [NumNodes-1:0] rm_first;
+
+  always_comb begin
+    rm_cand = node_valid_q & node_down;
+    if (rm_valid_q) begin
+      rm_cand[rm_idx_q] = 1'b0;
+    end
+  end
+
+  assign rm_first = rm_cand & (~rm_cand + 1'b1);
+  assign rm_found = |rm_cand;
+  assign rm_next_idx = node_index(rm_first);
+
+  assign rm_go = rm_valid_q && !msg_valid_q && rm_space_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rm_valid_q <= 1'b0;
+      rm_idx_q   <= '0;
+    end else if (!rm_valid_q || rm_go) begin
+      rm_valid_q <= rm_found;
+      rm_idx_q   <= rm_next_idx;
+    end
+  end
+
+  // STAGE 1: DECIDE
+  logic [  AgentW-1:0] msg_agent;
+  logic                msg_live;
+  logic [NumNodes-1:0] own;
+  logic [NumNodes-1:0] live;
+  logic [NumNodes-1:0] free_own;
+  logic [NumNodes-1:0] free_first;
+  logic                has_free;
+  logic [   NodeW-1:0] free_idx;
+  logic                any_node;
+  logic                waits;
+  logic [NumNodes-1:0] held_own;
+  logic                holds;
+  logic [   NodeW-1:0] held_idx;
+  logic [   NodeW-1:0] tail_idx;
+  logic                rm_live;
+  logic [NumNodes-1:0] pred;
+  logic [   NodeW-1:0] pred_idx;
+  logic                pred_found;
+
+  // answer of this cycle, to one agent
+  logic                ans_valid;
+  logic [  AgentW-1:0] ans_agent;
+  ans_t                ans;
+  logic                lock_err;
+  logic                stale;
+
+  assign msg_agent = msg_q.agent;
+  assign msg_live  = msg_valid_q && !down_all[msg_agent];
+  assign rm_live   = rm_go && node_valid_q[rm_idx_q];
+
+  for (genvar n = 0; n < NumNodes; n++) begin : g_own
+    assign own[n] = (msg_agent == AgentW'(n / LocksPerAgent));
+  end
+
+  assign live = match_q & node_valid_q;
+  assign free_own = own & ~node_valid_q;
+  assign held_own = live & own & node_held_q;
+  assign any_node = |live;
+  assign waits = |(live & own & ~node_held_q);
+  assign holds = |held_own;
+  assign has_free = |free_own;
+
+  // first free node of the sender, by slot
+  always_comb begin
+    for (int unsigned n = 0; n < NumNodes; n++) begin
+      free_first[n] = own[n] && !node_valid_q[n];
+      for (int unsigned k = n - n % LocksPerAgent; k < n; k++) begin
+        free_first[n] = free_first[n] && node_valid_q[k];
+      end
+    end
+  end
+
+  assign free_idx   = node_index(free_first);
+  assign held_idx   = node_index(held_own);
+  assign tail_idx   = node_index(live & node_tail_q);
+  assign pred_idx   = node_index(pred);
+  assign pred_found = |pred;
+
+  // the node that points to the node being removed
+  for (genvar n = 0; n < NumNodes; n++) begin : g_pred
+    assign pred[n] = node_valid_q[n] && !node_tail_q[n] && (node_next_q[n] == rm_idx_q);
+  end
+
+  always_comb begin
+    node_valid_d = node_valid_q;
+    node_held_d  = node_held_q;
+    node_tail_d  = node_tail_q;
+    node_next_d  = node_next_q;
+    alloc        = 1'b0;
+    alloc_idx    = free_idx;
+    alloc_laddr  = msg_q.laddr;
+    alloc_txn    = msg_q.txn;
+    ans_valid    = 1'b0;
+    ans_agent    = msg_agent;
+    ans          = '{err: 1'b0, txn: msg_q.txn, laddr: msg_q.laddr};
+    lock_err     = 1'b0;
+    stale        = 1'b0;
+
+    if (msg_live && !msg_q.unlock) begin
+      // LOCK
+      lock_err  = !in_window_q || waits || !has_free;
+      ans_valid = lock_err || !any_node;
+      ans.err   = lock_err;
+      if (!lock_err) begin
+        alloc = 1'b1;
+        node_valid_d[free_idx] = 1'b1;
+        node_held_d[free_idx] = !any_node;
+        node_tail_d[free_idx] = 1'b1;
+        if (any_node) begin
+          node_tail_d[tail_idx] = 1'b0;
+          node_next_d[tail_idx] = free_idx;
+        end
+      end
+    end else if (msg_live) begin
+      // UNLOCK
+      stale = !holds;
+      if (holds) begin
+        node_valid_d[held_idx] = 1'b0;
+        if (!node_tail_q[held_idx]) begin
+          node_held_d[node_next_q[held_idx]] = 1'b1;
+          ans_valid = 1'b1;
+          ans_agent = AgentW'(node_next_q[held_idx] >> SlotW);
+          ans.txn = node_txn_q[node_next_q[held_idx]];
+        end
+      end
+    end else if (rm_live) begin
+      // REMOVAL
+      node_valid_d[rm_idx_q] = 1'b0;
+      ans_agent = AgentW'(node_next_q[rm_idx_q] >> SlotW);
+      ans.txn = node_txn_q[node_next_q[rm_idx_q]];
+      ans.laddr = node_laddr_q[rm_idx_q];
+      if (node_held_q[rm_idx_q]) begin
+        if (!node_tail_q[rm_idx_q]) begin
+          node_held_d[node_next_q[rm_idx_q]] = 1'b1;
+          ans_valid = 1'b1;
+        end
+      end else if (pred_found) begin
+        node_next_d[pred_idx] = node_next_q[rm_idx_q];
+        node_tail_d[pred_idx] = node_tail_q[rm_idx_q];
+      end
+    end
+
+    // no answer to an agent whose link is down
+    if (down_all[ans_agent]) begin
+      ans_valid = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      node_valid_q <= '0;
+      node_held_q  <= '0;
+      node_tail_q  <= '0;
+      for (int unsigned n = 0; n < NumNodes; n++) begin
+        node_next_q[n] <= '0;
+      end
+    end else begin
+      node_valid_q <= node_valid_d;
+      node_held_q  <= node_held_d;
+      node_tail_q  <= node_tail_d;
+      node_next_q  <= node_next_d;
+    end
+  end
+
+  // ANSWER QUEUES
+  // A queue per agent keeps one slow agent from holding up the others' lock-grants.
+  logic [NumAgents-1:0] ans_push;
+  logic [NumAgents-1:0] ans_pop;
+  logic [NumAgents-1:0] ans_room;
+  logic [NumAgents-1:0] ans_space;
+  logic [NumAgents-1:0] ans_push_ready;
+  logic [NumAgents-1:0] ans_ready;
+  logic [  AnsCntW-1:0] ans_count      [NumAgents];
+  logic [  AnsCntW-1:0] ans_next       [NumAgents];
+  ans_t                 ans_head       [NumAgents];
+
+  for (genvar a = 0; a < NumAgents; a++) begin : g_ans
+    assign ans_push[a] = ans_valid && (ans_agent == AgentW'(a));
+
+    ckb_fifo #(
+        .Width($bits(ans_t)),
+        .Depth(AnsDepth)
+    ) u_ans (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .flush_i     (down_i[a]),
+        .push_valid_i(ans_push[a]),
+        .push_ready_o(ans_push_ready[a]),
+        .push_data_i (ans),
+        .pop_valid_o (ans_ready[a]),
+        .pop_ready_i (ans_pop[a]),
+        .pop_data_o  (ans_head[a]),
+        .count_o     (ans_count[a])
+    );
+
+    assign rsp_valid_o[a] = ans_ready[a] && !down_i[a];
+    assign ans_pop[a] = rsp_valid_o[a] && rsp_ready_i[a];
+    assign rsp_o[a] = '{
+            op: OP_LOCK_GRANT,
+            err: ans_head[a].err,
+            txn: ans_head[a].txn,
+            laddr: ans_head[a].laddr,
+            domain: '0,
+            seq: '0
+        };
+
+    // A message taken now is decided next cycle, behind the message being decided now, and both
+    // may answer this agent.
+    assign ans_next[a] = ans_count[a] + AnsCntW'(ans_push[a]) - AnsCntW'(ans_pop[a]);
+    assign ans_room[a] = down_i[a] || (ans_next[a] <= AnsCntW'(AnsDepth - 2));
+    assign ans_space[a] = down_i[a] || (ans_next[a] <= AnsCntW'(AnsDepth - 1));
+  end
+
+  // MESSAGE READY
+  // Messages stop while link-down work is left, so removals are not held off by a stream of them.
+  logic down_work;
+
+  assign down_work = rm_found || (rm_valid_q && !rm_go);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q    <= 1'b0;
+      rm_space_q <= 1'b0;
+    end else begin
+      ready_q    <= run_q && (&ans_room) && !down_work;
+      rm_space_q <= &ans_space;
+    end
+  end
+
+  // LINK-DOWN DONE
+  logic [NumAgents-1:0] done_q;
+  logic [NumAgents-1:0] agent_has_node;
+
+  for (genvar a = 0; a < NumAgents; a++) begin : g_done
+    assign agent_has_node[a] = |node_valid_q[a*LocksPerAgent+:LocksPerAgent];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q <= '0;
+    end else begin
+      for (int unsigned a = 0; a < NumAgents; a++) begin
+        done_q[a] <= down_i[a] && !agent_has_node[a] &&
+            !(rm_valid_q && (AgentW'(rm_idx_q >> SlotW) == AgentW'(a)));
+      end
+    end
+  end
+
+  assign done_o = done_q;
+
+  // EVENTS
+  // A lock outside the window is logged as a range error and counted with the lock errors.
+  logic          grant_event_q;
+  logic          err_event_q;
+  ckb_hn_fault_t fault_q;
+  ckb_hn_fault_e fault_code;
+
+  assign fault_code = (lock_err && !in_window_q) ? HFC_RANGE : HFC_LOCK_ERR;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_event_q <= 1'b0;
+      err_event_q   <= 1'b0;
+      fault_q       <= '0;
+    end else begin
+      grant_event_q <= ans_valid && !ans.err;
+      err_event_q   <= lock_err || stale;
+      fault_q       <= '{valid: lock_err || stale, code: fault_code, index: 8'(msg_agent)};
+    end
+  end
+
+  assign grant_event_o = grant_event_q;
+  assign err_event_o   = err_event_q;
+  assign fault_o       = fault_q;
+
+  // LIST CHECKS
+  logic [NumNodes-1:0] pred_count_bad;
+  logic                held_twice;
+
+  always_comb begin
+    held_twice = 1'b0;
+    for (int unsigned n = 0; n < NumNodes; n++) begin
+      int unsigned preds;
+      preds = 0;
+      for (int unsigned m = 0; m < NumNodes; m++) begin
+        if (node_valid_q[m] && !node_tail_q[m] && (node_next_q[m] == NodeW'(n))) begin
+          preds++;
+        end
+        if ((m > n) && node_valid_q[m] && node_valid_q[n] && node_held_q[m] && node_held_q[n] &&
+            (node_laddr_q[m] == node_laddr_q[n])) begin
+          held_twice = 1'b1;
+        end
+      end
+      pred_count_bad[n] = node_valid_q[n] && (preds != (node_held_q[n] ? 0 : 1));
+    end
+  end
+
+  `include "ckb_assert.svh"
+  // The linter takes the disable clause of these assertions for a synchronous use of the reset
+  // verilator lint_off SYNCASYNCNET
+  `CKB_ASSERT(a_agents_range, (NumAgents >= 1) && (NumAgents <= MaxAgents))
+  `CKB_ASSERT(a_slots_pow2, LocksPerAgent == (1 << SlotW))
+  `CKB_ASSERT_HANDSHAKE(a_msg, msg_valid_i, msg_ready_o, msg_i)
+  `CKB_ASSERT(a_msg_agent, msg_take |-> (32'(msg_i.agent) < NumAgents))
+  `CKB_ASSERT(a_ans_room, ((ans_push & ~down_i) & ~ans_push_ready) == '0)
+  `CKB_ASSERT(a_rm_alone, !(msg_live && rm_live))
+  `CKB_ASSERT(a_one_holder, !held_twice)
+  `CKB_ASSERT(a_list_links, pred_count_bad == '0)
+  `CKB_ASSERT(a_tail_unique, msg_live && !msg_q.unlock && any_node |-> $onehot(live & node_tail_q))
+  `CKB_ASSERT(a_holder_unique, msg_live && msg_q.unlock |-> $onehot0(held_own))
+  `CKB_ASSERT(a_pred_unique, rm_live |-> $onehot0(pred))
+  `CKB_ASSERT(
+      a_next_same_lock,
+      msg_live && msg_q.unlock && holds && !node_tail_q[held_idx] |-> match_q[node_next_q[held_idx]])
+  `CKB_COVER(c_grant_free, msg_live && !msg_q.unlock && !lock_err && !any_node)
+  `CKB_COVER(c_queued, msg_live && !msg_q.unlock && !lock_err && any_node)
+  `CKB_COVER(c_handoff, msg_live && msg_q.unlock && ans_valid)
+  `CKB_COVER(c_relock_behind_own, msg_live && !msg_q.unlock && !lock_err && holds)
+  `CKB_COVER(c_stale, stale)
+  `CKB_COVER(c_no_node, msg_live && !msg_q.unlock && in_window_q && !waits && !has_free)
+  `CKB_COVER(c_remove_holder, rm_live && node_held_q[rm_idx_q] && !node_tail_q[rm_idx_q])
+  `CKB_COVER(c_remove_waiter, rm_live && !node_held_q[rm_idx_q])
+  `CKB_COVER(c_ready_low_for_room, run_q && !down_work && !(&ans_room))
+  // verilator lint_on SYNCASYNCNET
+
+  for (genvar a = 0; a < NumAgents; a++) begin : g_ans_assert
+    `CKB_ASSERT(a_rsp_hold,
+                (rsp_valid_o[a] && !rsp_ready_i[a] && !down_i[a]) |=> (rsp_valid_o[a] || down_i[a]))
+    `CKB_ASSERT(a_no_rsp_down, down_i[a] |-> !rsp_valid_o[a])
+  end
+
+endmodule
