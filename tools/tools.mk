@@ -12,7 +12,8 @@ sim_unit = $(SIM) sim -f $(1) --top $(2) --seed $(3) +incdir+rtl/common \
   --two-state=random:$(3) --two-state-module $(5) $(6) > $(4) 2>&1
 
 # $(call elab_check,FILELIST,TOP,LOG): no latch, loop, undriven or multiply driven net
-elab_check = $(SYNTH) lint --top $(2) --rules chip --no-latches -f $(1) --ours rtl/common/macro/fakeregfile_128x64.sv > $(3) 2>&1
+elab_check = $(SYNTH) lint --top $(2) --rules chip --no-latches -f $(1) \
+  $(addprefix --ours ,$(wildcard rtl/common/macro/*.sv)) > $(3) 2>&1
 
 # $(call sim_compile,FILELIST,TOP,LOG): compile only, to tell a build error from a failing test
 sim_compile = $(SIM) sim --lint-only -f $(1) --top $(2) +incdir+rtl/common > $(3) 2>&1
