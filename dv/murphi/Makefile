@@ -7,7 +7,11 @@ RUMUR ?= rumur
 MODEL_CC ?= cc
 MODEL_CFLAGS := -O2 -mcx16
 MODEL_TIMEOUT ?= 300
-MODELS := msg pipe
+MODELS := msg pipe hn_msg hn_pipe
+RUMUR_FLAGS ?=
+
+# The home node's models run on two threads, so they share the machine.
+model-hn_msg model-hn_pipe: RUMUR_FLAGS := --threads 2
 
 .PHONY: model $(MODELS:%=model-%)
 
@@ -16,7 +20,7 @@ model: $(MODELS:%=model-%)
 # A run passes only if the verifier exits cleanly within the time limit and
 # reports no error. A time-out, a crash or an out-of-memory exit fails.
 $(MODELS:%=model-%): model-%: | $(BUILD)
-	$(RUMUR) --output $(BUILD)/$*.c $(HERE)$*.m
+	$(RUMUR) $(RUMUR_FLAGS) --output $(BUILD)/$*.c $(HERE)$*.m
 	$(MODEL_CC) $(MODEL_CFLAGS) -o $(BUILD)/$* $(BUILD)/$*.c -lpthread
 	@start=$$(date +%s); \
 	timeout $(MODEL_TIMEOUT) $(BUILD)/$* > $(BUILD)/$*.log 2>&1; rc=$$?; \
