@@ -130,9 +130,10 @@ def write_level(modules, order, module, pairs, path):
             output.write("\n")
 
 
+# Values go into a shell command, where the '$' of a module variant (m$1) is escaped
 def run(command, values):
     for key, value in values.items():
-        command = command.replace("{" + key + "}", value)
+        command = command.replace("{" + key + "}", value.replace("$", "\\$"))
     return subprocess.run(command, shell=True, stdin=subprocess.DEVNULL).returncode
 
 
@@ -160,7 +161,7 @@ def prove(args):
         if module in done:
             continue
         done.add(module)
-        work = f"{args.work}/{module}"
+        work = f"{args.work}/{module.replace('$', '_')}"
         values = {"work": f"{work}/reference", "module": rtl_module, "parameters": parameters,
                   "netlist": args.netlist, "netlist_module": module, "boxes": args.units}
         if run(args.reference, values) != 0:

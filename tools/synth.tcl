@@ -43,10 +43,13 @@ foreach dir $includes {
 }
 
 # Kept modules keep the ports of their text and no logic crosses their borders, so each can be
-# proved alone against its RTL, and layout carries them to the routed netlist.
+# proved alone against its RTL, and layout carries them to the routed netlist. Each is built where
+# it stands, with the times of the whole design. Built once for all places, as with -ports, they
+# left the buffers of their port nets to layout, and the netlist's own timing missed by a
+# nanosecond.
 set apart_option {}
 if {[llength $opt(keep)] > 0} {
-  set_keep_hierarchy -ports {*}$opt(keep)
+  set_keep_hierarchy -in_place {*}$opt(keep)
   set apart_option -modules_apart
 }
 read_rtl -top $opt(top) -ignore_assertions {*}$apart_option {*}$sources
