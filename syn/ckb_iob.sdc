@@ -6,11 +6,12 @@ create_clock -name clk_i -period $clock_period [get_ports clk_i]
 
 # NEIGHBOURS' CLOCK
 # The blocks on our ports sit at the end of a clock tree of their own, so the port budgets count
-# from a virtual clock whose source latency is our own insertion delay at the slow corner (313 to
-# 361 ps on the one-port layout, 363 to 415 ps on the four-port one). Counted from the ideal clock
-# at the port, every input would need some 300 ps of hold buffers.
+# from a virtual clock whose source latency stands for such a tree. Ours is 351 to 397 ps at the
+# slow corner on the one-port layout and 379 to 444 ps on the four-port one. Counted from the ideal
+# clock at the port, every input would need some 300 ps of hold buffers.
 # One value serves both builds and both corners. The tree is about 200 ps at the fast corner,
-# where 380 ps left outputs 9 ps short of hold, so the value is the middle of the one-port range.
+# where 380 ps left outputs 9 ps short of hold, so the value sits below the slow corner's trees and
+# the inputs take a few hold buffers there.
 set tree_insertion 340.0
 create_clock -name clk_ports -period $clock_period
 set_clock_latency -source $tree_insertion [get_clocks clk_ports]
