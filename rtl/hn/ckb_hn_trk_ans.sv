@@ -1,0 +1,157 @@
+// Answers of the request trackers: grant pick, and memory reads checked against the write entries.
+module ckb_hn_trk_ans
+  import ckb_pkg::*;
+  import ckb_hn_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // fields of the request trackers
+    input logic [NumReqTrk-1:0][   AgentW-1:0] agent_i,
+    input logic [NumReqTrk-1:0][     TxnW-1:0] txn_i,
+    input logic [NumReqTrk-1:0][LineAddrW-1:0] laddr_i,
+    input logic [NumReqTrk-1:0][AddrBytes-1:0] apar_i,
+    input logic [NumReqTrk-1:0]                err_i,     // answered with error status
+    input logic [NumReqTrk-1:0]                down_i,    // its agent's link is down
+
+    // grants: a decision of this cycle goes first, then the trackers that wait to grant
+    input  logic                 bypass_i,
+    input  logic [  ReqTrkW-1:0] bypass_trk_i,
+    input  logic                 bypass_err_i,
+    input  logic [NumReqTrk-1:0] grant_req_i,
+    output logic [NumReqTrk-1:0] granted_o,
+    output logic                 grant_valid_o,
+    output logic [   AgentW-1:0] grant_agent_o,
+    output ckb_hn_rsp_t          grant_o,
+
+    // memory reads
+    input  logic [NumReqTrk-1:0] mem_req_i,
+    output logic [NumReqTrk-1:0] mem_taken_o,  // moved to the check stage
+    output logic                 chk_valid_o,
+    output logic [  ReqTrkW-1:0] chk_trk_o,
+    output logic                 chk_down_o,   // dropped, the agent is down
+    output logic                 chk_block_o,  // a write of the line is still open
+    output logic                 chk_issue_o,  // read moved to the mrd register
+    output logic [LineAddrW-1:0] chk_laddr_o,
+    input  logic                 chk_block_i,
+
+    output logic           mrd_valid_o,
+    output ckb_hn_mem_rd_t mrd_o,
+    input  logic           mrd_ready_i
+);
+
+  // GRANTS
+  logic [NumReqTrk-1:0] grant_onehot;
+  logic [ReqTrkW-1:0] grant_idx;
+  logic grant_any;
+  logic grant_take;
+  logic [ReqTrkW-1:0] grant_sel;
+
+  ckb_rr_arb #(
+      .N(NumReqTrk)
+  ) u_grant_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (grant_req_i),
+      .advance_i  (grant_take),
+      .gnt_o      (grant_onehot),
+      .gnt_idx_o  (grant_idx),
+      .gnt_valid_o(grant_any)
+  );
+
+  assign grant_take = grant_any && !bypass_i;
+  assign grant_sel = bypass_i ? bypass_trk_i : grant_idx;
+  assign granted_o = grant_take ? grant_onehot : '0;
+
+  always_comb begin
+    grant_valid_o = bypass_i || grant_any;
+    grant_agent_o = agent_i[grant_sel];
+    grant_o = '0;
+    grant_o.op = OP_GRANT;
+    grant_o.err = err_i[grant_sel] || (bypass_i && bypass_err_i);
+    grant_o.txn = txn_i[grant_sel];
+    grant_o.laddr = laddr_i[grant_sel];
+  end
+
+  // MEMORY READS
+  // A pick stage, a check of the line against the write entries, then the mrd register.
+  logic [NumReqTrk-1:0] mem_onehot;
+  logic [ReqTrkW-1:0] mem_idx;
+  logic mem_any;
+  logic mem_take;
+  logic chk_valid_q;
+  logic [ReqTrkW-1:0] chk_trk_q;
+  logic chk_err;
+  logic chk_leave;
+  logic mrd_valid_q;
+  ckb_hn_mem_rd_t mrd_q;
+
+  ckb_rr_arb #(
+      .N(NumReqTrk)
+  ) u_mem_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (mem_req_i),
+      .advance_i  (mem_take),
+      .gnt_o      (mem_onehot),
+      .gnt_idx_o  (mem_idx),
+      .gnt_valid_o(mem_any)
+  );
+
+  assign chk_laddr_o = laddr_i[chk_trk_q];
+  assign chk_err = err_i[chk_trk_q];
+  assign chk_down_o = chk_valid_q && down_i[chk_trk_q];
+  assign chk_block_o = chk_valid_q && !chk_down_o && chk_block_i && !chk_err;
+  assign chk_issue_o = chk_valid_q && !chk_down_o && !chk_block_o &&
+      (!mrd_valid_q || mrd_ready_i);
+  assign chk_leave = chk_down_o || chk_block_o || chk_issue_o;
+  assign mem_take = mem_any && (!chk_valid_q || chk_leave);
+  assign mem_taken_o = mem_take ? mem_onehot : '0;
+  assign chk_valid_o = chk_valid_q;
+  assign chk_trk_o = chk_trk_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_valid_q <= 1'b0;
+      chk_trk_q <= '0;
+      mrd_valid_q <= 1'b0;
+    end else begin
+      if (mem_take) begin
+        chk_valid_q <= 1'b1;
+        chk_trk_q <= mem_idx;
+      end else if (chk_leave) begin
+        chk_valid_q <= 1'b0;
+      end
+      if (chk_issue_o) begin
+        mrd_valid_q <= 1'b1;
+      end else if (mrd_ready_i) begin
+        mrd_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (chk_issue_o) begin
+      mrd_q.trk <= chk_trk_q;
+      mrd_q.agent <= agent_i[chk_trk_q];
+      mrd_q.txn <= txn_i[chk_trk_q];
+      mrd_q.laddr <= laddr_i[chk_trk_q];
+      mrd_q.apar <= apar_i[chk_trk_q];
+      mrd_q.err <= chk_err;
+    end
+  end
+
+  assign mrd_valid_o = mrd_valid_q;
+  assign mrd_o = mrd_q;
+
+  `include "ckb_assert.svh"
+  // The linter takes the disable clause of these assertions for a synchronous use of the reset
+  // verilator lint_off SYNCASYNCNET
+  `CKB_ASSERT_HANDSHAKE(a_mrd, mrd_valid_o, mrd_ready_i, mrd_o)
+  `CKB_ASSERT(a_bypass_alone, bypass_i |-> !grant_req_i[bypass_trk_i])
+  `CKB_ASSERT(a_check_not_picked, chk_valid_q |-> !mem_req_i[chk_trk_q])
+  `CKB_COVER(c_read_blocked, chk_block_o)
+  `CKB_COVER(c_bypass_and_pick, bypass_i && grant_any)
+  // verilator lint_on SYNCASYNCNET
+
+endmodule

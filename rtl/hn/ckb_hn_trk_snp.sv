@@ -1,0 +1,335 @@
+// Snoops of the transaction table: per tracker and agent to do, out and returned, one SNP a cycle.
+module ckb_hn_trk_snp
+  import ckb_pkg::*;
+  import ckb_hn_pkg::*;
+  import ckb_hn_trk_pkg::*;
+#(
+    parameter int unsigned NumAgents = 4
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic [NumAgents-1:0] down_i,
+
+    // holders to snoop, from an SFR_SNOOP or SF_EVICT result
+    input logic                 load_valid_i,
+    input logic [   HnTrkW-1:0] load_tag_i,
+    input logic [NumAgents-1:0] load_todo_i,
+    input logic                 load_owner_valid_i,
+    input logic [   AgentW-1:0] load_owner_i,
+
+    input logic [NumTrk-1:0] quiet_i,  // requester down: send nothing more, wait for no owner
+    input logic [NumTrk-1:0][LineAddrW-1:0] laddr_i,
+
+    // an SFR_APPLIED, with the active trackers of its line
+    input logic              applied_valid_i,
+    input logic [AgentW-1:0] applied_agent_i,
+    input logic [NumTrk-1:0] applied_hit_i,
+
+    input logic         [NumAgents-1:0] srsp_valid_i,
+    input ckb_hn_srsp_t [NumAgents-1:0] srsp_i,
+
+    output logic                 snp_valid_o,
+    output logic    [AgentW-1:0] snp_agent_o,
+    output ckb_hn_snp_t          snp_o,
+    input  logic [NumAgents-1:0] snp_ready_i,
+
+    output logic [NumTrk-1:0] busy_o,  // snoops to send or answer, or an owner wait
+    output logic [NumTrk-1:0][NumAgents-1:0] ret_o,
+
+    input logic tick_i,
+    input logic [7:0] timeout_i,
+    output logic [NumAgents-1:0] tag_fault_o,
+    output logic [NumAgents-1:0] tmo_fault_o
+);
+
+  localparam int unsigned TagIdxW = $clog2(NumTrk);
+  localparam int unsigned AgentIdxW = (NumAgents > 1) ? $clog2(NumAgents) : 1;
+
+  typedef struct packed {
+    logic [AgentW-1:0] agent;
+    ckb_hn_snp_t snp;
+  } snp_out_t;
+
+  logic [NumTrk-1:0][NumAgents-1:0] todo_q, todo_d;
+  logic [NumTrk-1:0][NumAgents-1:0] out_q, out_d;
+  logic [NumTrk-1:0][NumAgents-1:0] ret_q, ret_d;
+  logic [NumTrk-1:0] view_q, view_d;
+  logic [NumTrk-1:0][AgentW-1:0] owner_q, owner_d;
+  logic [NumTrk-1:0] wait_q, wait_d;
+  logic [NumTrk-1:0][7:0] age_q, age_d;
+  logic [NumAgents-1:0] reported_q, reported_d;
+
+  // RESPONSES
+  // Registered first, so that the decode below starts from flops.
+  logic [NumAgents-1:0] rsp_valid_q;
+  logic [NumAgents-1:0] rsp_pending_q;
+  logic [NumAgents-1:0][TxnW-1:0] rsp_tag_q;
+  logic [NumAgents-1:0] rsp_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= '0;
+    end else begin
+      rsp_valid_q <= srsp_valid_i & ~down_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned a = 0; a < NumAgents; a++) begin
+      rsp_pending_q[a] <= srsp_i[a].pending;
+      rsp_tag_q[a] <= srsp_i[a].tag;
+    end
+  end
+
+  // A response is good only when its tag names a tracker with a snoop out at that agent.
+  always_comb begin
+    rsp_ok = '0;
+    for (int unsigned a = 0; a < NumAgents; a++) begin
+      for (int unsigned t = 0; t < NumTrk; t++) begin
+        if ((rsp_tag_q[a] == TxnW'(t)) && out_q[t][a]) begin
+          rsp_ok[a] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign tag_fault_o = rsp_valid_q & ~rsp_ok & ~down_i;
+
+  // SNOOP PICK
+  logic [NumTrk-1:0] pick_req;
+  logic [NumTrk-1:0] pick_onehot;
+  logic [TagIdxW-1:0] pick_tag;
+  logic pick_valid;
+  logic [NumTrk-1:0][AgentW-1:0] first_agent;
+  logic slot_ready;
+  logic pick_take;
+
+  for (genvar t = 0; t < NumTrk; t++) begin : g_first
+    always_comb begin
+      first_agent[t] = '0;
+      for (int a = NumAgents - 1; a >= 0; a--) begin
+        if (todo_q[t][a] && !down_i[a]) begin
+          first_agent[t] = AgentW'(a);
+        end
+      end
+    end
+    assign pick_req[t] = ((todo_q[t] & ~down_i) != '0) && !quiet_i[t];
+  end
+
+  ckb_rr_arb #(
+      .N(NumTrk)
+  ) u_pick (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (pick_req),
+      .advance_i  (pick_take),
+      .gnt_o      (pick_onehot),
+      .gnt_idx_o  (pick_tag),
+      .gnt_valid_o(pick_valid)
+  );
+
+  assign pick_take = pick_valid && slot_ready;
+
+  // OUTPUT SLICE
+  // Two entries, so that one snoop leaves each cycle while ready stays high. A snoop to an agent
+  // whose link goes down is dropped here: the tracker already counts it as returned.
+  logic main_valid_q;
+  logic spare_valid_q;
+  snp_out_t main_q;
+  snp_out_t spare_q;
+  snp_out_t pick_out;
+  logic main_take;
+  logic main_drop;
+  logic spare_drop;
+
+  // Both selects read arrays padded to a power of two, so that they are plain mux trees.
+  logic [2**TagIdxW-1:0][AgentW-1:0] first_pad;
+  logic [2**TagIdxW-1:0][LineAddrW-1:0] laddr_pad;
+
+  assign first_pad = (2**TagIdxW * AgentW)'(first_agent);
+  assign laddr_pad = (2**TagIdxW * LineAddrW)'(laddr_i);
+  assign pick_out.agent = first_pad[pick_tag];
+  assign pick_out.snp.tag = TxnW'(pick_tag);
+  assign pick_out.snp.laddr = laddr_pad[pick_tag];
+
+  assign slot_ready = !spare_valid_q;
+  assign main_take = main_valid_q && snp_ready_i[AgentIdxW'(main_q.agent)];
+  assign main_drop = main_valid_q && down_i[AgentIdxW'(main_q.agent)];
+  assign spare_drop = spare_valid_q && down_i[AgentIdxW'(spare_q.agent)];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      main_valid_q  <= 1'b0;
+      spare_valid_q <= 1'b0;
+    end else begin
+      if (!main_valid_q || main_take || main_drop) begin
+        main_valid_q  <= (spare_valid_q && !spare_drop) || pick_take;
+        spare_valid_q <= spare_valid_q && !spare_drop && pick_take;
+      end else if (pick_take) begin
+        spare_valid_q <= 1'b1;
+      end else if (spare_drop) begin
+        spare_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!main_valid_q || main_take || main_drop) begin
+      main_q <= (spare_valid_q && !spare_drop) ? spare_q : pick_out;
+      if (spare_valid_q && !spare_drop && pick_take) begin
+        spare_q <= pick_out;
+      end
+    end else if (pick_take) begin
+      spare_q <= pick_out;
+    end
+  end
+
+  assign snp_valid_o = main_valid_q;
+  assign snp_agent_o = main_q.agent;
+  assign snp_o = main_q.snp;
+
+  // PER TRACKER STATE
+  logic timeout_on;
+  assign timeout_on = (timeout_i != '0);
+
+  for (genvar t = 0; t < NumTrk; t++) begin : g_trk
+    logic load;
+    logic [NumAgents-1:0] picked;
+    logic [NumAgents-1:0] answered;
+    logic [NumAgents-1:0] returned;
+    logic [NumAgents-1:0] owner_pending;
+    logic applied;
+
+    assign load = load_valid_i && (load_tag_i == HnTrkW'(t));
+    assign applied = applied_valid_i && applied_hit_i[t] && view_q[t] &&
+        (owner_q[t] == applied_agent_i);
+
+    for (genvar a = 0; a < NumAgents; a++) begin : g_agent
+      logic hit;
+      assign hit = rsp_valid_q[a] && (rsp_tag_q[a] == TxnW'(t)) && out_q[t][a];
+      assign picked[a] = pick_take && pick_onehot[t] && (first_agent[t] == AgentW'(a));
+      assign answered[a] = hit;
+      // Presence ends on either answer. Only PENDING from the owner in view keeps a wait.
+      assign owner_pending[a] = hit && rsp_pending_q[a] && view_q[t] &&
+          (owner_q[t] == AgentW'(a));
+      assign returned[a] = hit && !owner_pending[a];
+    end
+
+    always_comb begin
+      todo_d[t] = todo_q[t] & ~picked;
+      out_d[t] = (out_q[t] | picked) & ~answered;
+      ret_d[t] = ret_q[t] | returned;
+      view_d[t] = view_q[t];
+      owner_d[t] = owner_q[t];
+      wait_d[t] = wait_q[t] || (owner_pending != '0);
+      age_d[t] = age_q[t];
+
+      // owner's release applied, before or after its PENDING
+      if (applied) begin
+        view_d[t] = 1'b0;
+        wait_d[t] = 1'b0;
+      end
+
+      // link-down: every snoop at the agent counts returned, its owner wait ends
+      for (int a = 0; a < NumAgents; a++) begin
+        if (down_i[a]) begin
+          if (todo_q[t][a] || out_q[t][a]) begin
+            ret_d[t][a] = 1'b1;
+          end
+          todo_d[t][a] = 1'b0;
+          out_d[t][a] = 1'b0;
+          if (view_q[t] && (owner_q[t] == AgentW'(a)) && wait_q[t]) begin
+            wait_d[t] = 1'b0;
+            ret_d[t][a] = 1'b1;
+          end
+        end
+      end
+
+      if (quiet_i[t]) begin
+        todo_d[t] = '0;
+        wait_d[t] = 1'b0;
+      end
+
+      if (out_q[t] == '0) begin
+        age_d[t] = '0;
+      end else if (tick_i && (age_q[t] != '1)) begin
+        age_d[t] = age_q[t] + 8'd1;
+      end
+
+      if (load) begin
+        todo_d[t] = load_todo_i & ~down_i;
+        out_d[t] = '0;
+        ret_d[t] = load_todo_i & down_i;
+        view_d[t] = load_owner_valid_i;
+        owner_d[t] = load_owner_i;
+        wait_d[t] = 1'b0;
+        age_d[t] = '0;
+      end
+    end
+
+    assign busy_o[t] = (todo_q[t] != '0) || (out_q[t] != '0) || wait_q[t];
+    assign ret_o[t]  = ret_q[t];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      todo_q  <= '0;
+      out_q   <= '0;
+      ret_q   <= '0;
+      view_q  <= '0;
+      owner_q <= '0;
+      wait_q  <= '0;
+      age_q   <= '0;
+    end else begin
+      todo_q  <= todo_d;
+      out_q   <= out_d;
+      ret_q   <= ret_d;
+      view_q  <= view_d;
+      owner_q <= owner_d;
+      wait_q  <= wait_d;
+      age_q   <= age_d;
+    end
+  end
+
+  // TIMEOUT
+  // The silent agents of every tracker past the limit are reported once each, until their link
+  // goes down.
+  logic [NumAgents-1:0] silent;
+
+  always_comb begin
+    silent = '0;
+    for (int t = 0; t < NumTrk; t++) begin
+      if (timeout_on && (age_q[t] >= timeout_i)) begin
+        silent = silent | out_q[t];
+      end
+    end
+  end
+
+  assign tmo_fault_o = silent & ~reported_q & ~down_i;
+  assign reported_d  = (reported_q | tmo_fault_o) & ~down_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reported_q <= '0;
+    end else begin
+      reported_q <= reported_d;
+    end
+  end
+
+  `include "ckb_assert.svh"
+  // The linter takes the disable clause of these assertions for a synchronous use of the reset
+  // verilator lint_off SYNCASYNCNET
+  `CKB_ASSERT(a_snp_hold, (snp_valid_o && !snp_ready_i[AgentIdxW'(snp_agent_o)] && !down_i[AgentIdxW'(snp_agent_o)]) |=>
+                          snp_valid_o)
+  `CKB_ASSERT(a_snp_stable, (snp_valid_o && !snp_ready_i[AgentIdxW'(snp_agent_o)] && !down_i[AgentIdxW'(snp_agent_o)]) |=>
+                            $stable(snp_o))
+  `CKB_ASSERT(a_load_tag, load_valid_i |-> (load_tag_i < HnTrkW'(NumTrk)))
+  `CKB_ASSERT(a_load_idle, load_valid_i |-> (out_q[TagIdxW'(load_tag_i)] == '0))
+  `CKB_ASSERT(a_todo_out_apart, (todo_q & out_q) == '0)
+  `CKB_COVER(c_timeout, tmo_fault_o != '0)
+  `CKB_COVER(c_tag_fault, tag_fault_o != '0)
+  `CKB_COVER(c_pending_owner, wait_q != '0)
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
