@@ -12,6 +12,9 @@ include tools/equiv.mk
 include syn/equiv.mk
 include tools/gates.mk
 include dv/gates.mk
+include syn/hn.mk
+HN_FILES := rtl/ckb_hn.f rtl/macro_models.f
+include dv/tests/hn.mk
 
 BUILD := build
 VARIANTS := x1 x4
@@ -21,12 +24,24 @@ JOBS ?= $(shell nproc)
 
 include dv/coverage.mk
 
-.PHONY: all lint test elab model mutants formal compile-x1 compile-x4 test-unit test-sw test-py test-top test-top-verilator clean
+.PHONY: all lint lint-hn test elab elab-hn model mutants formal compile-x1 compile-x4 test-unit test-sw \
+  test-sw-hn test-py test-top test-top-verilator clean
 
 all: lint test elab
 
 # LINT
-lint: $(addprefix lint-,$(VARIANTS))
+lint: $(addprefix lint-,$(VARIANTS)) lint-hn
+
+# The home node, at its default four agents
+lint-hn:
+	@mkdir -p $(BUILD)/lint
+	verilator --lint-only -Wall lint/verilator.vlt -f rtl/ckb_hn.f -f rtl/macro_models.f \
+	  --top-module ckb_hn > $(BUILD)/lint/verilator_hn.log 2>&1 || \
+	  { cat $(BUILD)/lint/verilator_hn.log; exit 1; }
+	slang --lint-only -f rtl/ckb_hn.f -f rtl/macro_models.f --top ckb_hn \
+	  > $(BUILD)/lint/slang_hn.log 2>&1 || { cat $(BUILD)/lint/slang_hn.log; exit 1; }
+	@grep -q "Build succeeded: 0 errors, 0 warnings" $(BUILD)/lint/slang_hn.log || \
+	  { cat $(BUILD)/lint/slang_hn.log; exit 1; }
 
 lint-%:
 	@mkdir -p $(BUILD)/lint
@@ -39,7 +54,12 @@ lint-%:
 	  { cat $(BUILD)/lint/slang_$*.log; exit 1; }
 
 # ELABORATION CHECK
-elab: $(addprefix elab-,$(VARIANTS))
+elab: $(addprefix elab-,$(VARIANTS)) elab-hn
+
+elab-hn:
+	@mkdir -p $(BUILD)/elab
+	$(call elab_check,rtl/ckb_hn.f,ckb_hn,$(BUILD)/elab/hn.log) || \
+	  { cat $(BUILD)/elab/hn.log; exit 1; }
 
 elab-%:
 	@mkdir -p $(BUILD)/elab
@@ -50,9 +70,12 @@ elab-%:
 test:
 	@rm -rf $(BUILD)/test
 	@mkdir -p $(BUILD)/test/verilator
-	@$(MAKE) --no-print-directory -k -j$(JOBS) test-unit test-py test-sw test-top test-top-verilator || true
+	@$(MAKE) --no-print-directory -k -j$(JOBS) test-unit test-py test-sw test-sw-hn test-top \
+	  test-top-verilator || true
 	@python3 dv/scripts/summary.py $(BUILD)/test $(addprefix unit_,$(UNITS)) python_models \
-	  register_header $(addprefix top_x1_,$(patsubst test_x1_%,%,$(X1_MODULES))) \
+	  register_header hn_register_header $(addprefix top_hn_,$(patsubst test_hn_%,%,$(HN_MODULES))) \
+	  $(addprefix verilator/top_hn_,$(patsubst test_hn_%,%,$(HN_MODULES))) \
+	  $(addprefix top_x1_,$(patsubst test_x1_%,%,$(X1_MODULES))) \
 	  $(addprefix top_x4_,$(patsubst test_x4_%,%,$(X4_MODULES))) \
 	  $(addprefix verilator/top_x1_,$(patsubst test_x1_%,%,$(X1_MODULES))) \
 	  $(addprefix verilator/top_x4_,$(patsubst test_x4_%,%,$(X4_MODULES)))
@@ -112,12 +135,24 @@ test-sw:
 	  echo "PASS register_header" > $(BUILD)/test/register_header.result || \
 	  { tail -30 $(BUILD)/test/sw.log; echo "FAIL register_header" > $(BUILD)/test/register_header.result; }
 
-test-top: test-top-x1 test-top-x4
+# The register header of the home node against its register package
+test-sw-hn:
+	@mkdir -p $(BUILD)/test/sw_hn
+	@{ python3 dv/scripts/gen_reg_table.py --profile hn --context rtl/pkg/ckb_pkg.sv rtl/hn/ckb_hn_pkg.sv \
+	    rtl/hn/ckb_hn_regs_pkg.sv $(BUILD)/test/sw_hn/ckb_hn_pkg_table.h && \
+	  gcc -O2 -Wall -Werror -Isw/include -I$(BUILD)/test/sw_hn sw/test/hn_regs_offsets.c \
+	    -o $(BUILD)/test/sw_hn/hn_regs_offsets && $(BUILD)/test/sw_hn/hn_regs_offsets; } \
+	  > $(BUILD)/test/sw_hn.log 2>&1 && \
+	  echo "PASS hn_register_header" > $(BUILD)/test/hn_register_header.result || \
+	  { tail -30 $(BUILD)/test/sw_hn.log; echo "FAIL hn_register_header" > $(BUILD)/test/hn_register_header.result; }
+
+test-top: test-top-x1 test-top-x4 test-top-hn
 
 # The same top-level tests on Verilator, with results kept apart
 test-top-verilator:
 	@$(MAKE) --no-print-directory -k test-top COCOTB_SIM=verilator \
-	  X1_RESULTS=$(BUILD)/test/verilator X4_RESULTS=$(BUILD)/test/verilator
+	  X1_RESULTS=$(BUILD)/test/verilator X4_RESULTS=$(BUILD)/test/verilator \
+	  HN_RESULTS=$(BUILD)/test/verilator
 
 # FORMAL
 # Proofs of the write engine at four trackers; any task that does not pass fails the target.

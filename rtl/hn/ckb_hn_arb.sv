@@ -44,7 +44,10 @@ module ckb_hn_arb
     output ckb_hn_lock_msg_t lock_msg_o,
     input  logic             lock_msg_ready_i,
 
-    output ckb_hn_fault_t fault_o
+    output ckb_hn_fault_t fault_o,
+
+    // The table's release queue has room for the admission in flight and one more
+    input logic rel_room_i
 );
 
   localparam int unsigned IdxW = (NumAgents > 1) ? $clog2(NumAgents) : 1;
@@ -196,7 +199,7 @@ module ckb_hn_arb
 
   for (genvar a = 0; a < NumAgents; a++) begin : g_rel
     assign is_wl[a]   = (rel_i[a].kind == KIND_WR_LINE);
-    assign rel_req[a] = up_i[a] && rel_valid_i[a] && (!is_wl[a] || wl_ok);
+    assign rel_req[a] = up_i[a] && rel_valid_i[a] && rel_room_i && (!is_wl[a] || wl_ok);
   end
 
   ckb_rr_arb #(
