@@ -394,8 +394,8 @@ module ckb_hn_lock
       done_q <= '0;
     end else begin
       for (int unsigned a = 0; a < NumAgents; a++) begin
-        done_q[a] <= down_i[a] && !agent_has_node[a] &&
-            !(rm_valid_q && (AgentW'(rm_idx_q >> SlotW) == AgentW'(a)));
+        done_q[a] <= !down_i[a] || (!agent_has_node[a] &&
+            !(rm_valid_q && (AgentW'(rm_idx_q >> SlotW) == AgentW'(a))));
       end
     end
   end

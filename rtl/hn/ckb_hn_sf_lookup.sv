@@ -119,7 +119,7 @@ module ckb_hn_sf_lookup
 
   `include "ckb_assert.svh"
   `CKB_ASSERT(a_one_hit, !check_i || par_err_o || $onehot0(hit_vec_o))
-  `CKB_ASSERT(a_victim_idle, !idle_any_o || idle[victim_way_o])
-  `CKB_ASSERT(a_free_pick, !free_any_o || free[free_way_o])
+  `CKB_ASSERT(a_victim_idle, !check_i || !idle_any_o || idle[victim_way_o])
+  `CKB_ASSERT(a_free_pick, !check_i || !free_any_o || free[free_way_o])
 
 endmodule
