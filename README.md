@@ -74,13 +74,15 @@ This is the command CI runs (`.ci/run`, which installs the Python packages of
 A test that fails today stays in the suite and is listed in `dv/known_failures.txt`, which does not
 fail the run.
 
-Outside CI, `make synth` synthesizes and times both variants at the ASAP7 slow corner, `make pnr`
-lays each variant out whole in the stock OpenROAD flow scripts for ASAP7 (settings in `syn/pnr/`,
-constraints in `syn/ckb_iob.sdc`), and `make model` runs the two Murphi protocol models.
-`make equiv-hier` synthesizes each variant again with its units kept, proves that netlist against
-the RTL one unit at a time, and compares it with the flat netlist of layout. The tools that run
-each step, with their versions, and how the equivalence proofs fit together are given in
-`tools/README.rst`.
+Outside CI, `make synth` synthesizes and times both variants at the ASAP7 slow corner with their
+units kept as modules, `make pnr` lays each variant out whole, with the same units, in the stock
+OpenROAD flow scripts for ASAP7 (settings in `syn/pnr/`, constraints in `syn/ckb_iob.sdc`), and
+`make model` runs the Murphi protocol models. `make equiv` proves the synthesized netlist against
+the RTL level by level (`equiv-hier`: each kept unit at the parameters of its instance, the top with
+the units as boxes, the reset synchronizer on its own) and the routed netlist against the netlist it
+was laid out from (`equiv-routed`), which closes the chain from the RTL to the routed netlist. The
+tools that run each step, with their versions, and how the equivalence proofs fit together are
+given in `tools/README.rst`.
 
 ## Measured results
 
@@ -99,20 +101,18 @@ same result, on Verilator.
 | Single-bit parity fault to the fault pins, every parity bit at the AXI pins, every bit of the inbound flits and of injection points 0 to 10 | 16 cycles | 2 to 5 | `make test` (`test_x1_sweep`, `test_x1_points`) |
 | Single-bit flip at the write buffer / reorder buffer read, counted from the grant / DAT in beat before the row read | 16 cycles | 11 / 12 | `make test` (`test_x4_inject`) |
 | Snoop to snoop-response | 6 cycles | met in every checked case | `make test` (`test_x1_fabric`) |
-| Setup slack at 575 MHz, slow corner, synthesized netlist with wires by fan-out, one-port / four-port | 0 ps | +43.2 / +60.2 ps | `make synth` |
-| Setup slack expected after layout by synthesis, one-port / four-port | 0 ps | +167 / +166 ps | `make synth` |
-| Cells and area after synthesis, one-port / four-port | | 240,848 cells, 37,644 um2 / 341,905 cells, 52,939 um2 | `make synth` |
-| After layout, one-port: setup / hold at the slow (WC) corner, setup / hold at the fast (BC) corner | 0 ps | +74.0 / +36.5 / +406.5 / +18.5 ps | `make pnr-x1` |
-| After layout, one-port: worst recovery / removal | 0 ps | +273.2 / +79.8 ps | `make pnr-x1` |
-| After layout, four-port: setup / hold WC, setup / hold BC | 0 ps | +59.8 / +52.2 / +392.9 / +19.0 ps | `make pnr-x4` |
-| After layout, four-port: worst recovery / removal | 0 ps | +328.0 / +54.5 ps | `make pnr-x4` |
+| Setup slack at 575 MHz, slow corner, synthesized netlist with wires by fan-out, one-port / four-port | 0 ps | +20.8 / -19.1 ps, four-port missed | `make synth` |
+| Setup slack expected after layout by synthesis, one-port / four-port | 0 ps | +200.0 / +205.0 ps | `make synth` |
+| Cells and area after synthesis, one-port / four-port | | 263,031 cells, 40,753 um2 / 366,432 cells, 55,816 um2 | `make synth` |
+| After layout, one-port: setup / hold at the slow (WC) corner, setup / hold at the fast (BC) corner | 0 ps | +205.8 / +52.9 / +459.6 / +19.6 ps | `make pnr-x1` |
+| After layout, one-port: worst recovery / removal at WC, at BC | 0 ps | +255.8 / +154.6, +945.0 / +76.0 ps | `make pnr-x1` |
+| After layout, four-port: setup / hold WC, setup / hold BC | 0 ps | +164.0 / +54.6 / +446.1 / +12.1 ps | `make pnr-x4` |
+| After layout, four-port: worst recovery / removal at WC, at BC | 0 ps | +392.8 / +127.4, +1,110.2 / +45.4 ps | `make pnr-x4` |
 | Router DRC violations / unrouted nets, one-port / four-port | 0 / 0 | 0 / 0, 0 / 0 | `make pnr` |
-| Cells and area after layout, one-port / four-port | | 281,237 cells, 41,122 um2 / 430,179 cells, 60,422 um2 | `make pnr` |
-| Equivalence of the whole synthesized netlist with the RTL, one-port / four-port | proved | no answer after 2,697 s / 2,324 s | `make equiv` |
-| Equivalence of each one-port core unit, synthesized alone, with its RTL | proved | proved, 7 of 7 | `make equiv-units` |
-| Equivalence with the RTL of the netlist with kept units, level by level: the top with the units as boxes, then each unit and engine part at the parameters of its instance, one-port / four-port | proved | 16 of 17 proved, the burst table no answer after 3,035 s of a 3,600 s budget (earlier RTL) / 21 of 21 units and parts proved, the slowest in 119 s (write trackers), the top level no answer (see the known issues) | `make equiv-hier-x1`, `make equiv-hier-x4` |
-| Equivalence of the flat netlist of layout with the netlist with kept units, one-port / four-port | proved | no answer after about 1,100 s of a 1,500 s budget / after 671 s of a 900 s budget (earlier RTL) | `make equiv-hier-x1`, `make equiv-hier-x4` |
-| Equivalence of the routed netlist with its synthesized netlist, one-port / four-port | proved | proved in 18 s / 37 s | `make equiv-routed` |
+| Cells and area after layout, one-port / four-port | | 273,027 cells, 40,535 um2 / 386,297 cells, 56,132 um2 | `make pnr` |
+| Hold buffers inserted by layout, one-port / four-port (before the port budgets were counted from a clock behind a tree: about 14,200 / 50,500, with 41,122 / 60,422 um2 after layout) | | 3,077 / 4,204 | `make pnr` |
+| Equivalence with the RTL of the netlist with kept units, level by level: the top with the units as boxes, each unit and engine part at the parameters of its instance, the reset synchronizer alone, one-port / four-port | proved, 3,600 s each | 18 of 18 proved, slowest 101 s / 28 of 28 proved, slowest 69 s | `make equiv-hier-x1`, `make equiv-hier-x4` |
+| Equivalence of the routed netlist with the synthesized netlist it was laid out from, one-port / four-port | proved | proved in 8 s / 11 s | `make equiv-routed` |
 | Synthesized and routed netlists run full-line writes, reads and snoops against the RTL's checkers, one-port / four-port | pass | pass / pass | `make gates` |
 | Control outputs known after a reset started from X, one-port / four-port | all | 17 of 17 / 32 of 32 | `make gates` |
 | Mutants (deliberate test bugs), 39 rows | 30 faults, at most 2 waived | 37 killed, 2 waived as equivalent | `make mutants` |
@@ -123,12 +123,8 @@ same result, on Verilator.
 | Message model / cycle model, states explored | no error, no deadlock | 1,970,091 / 1,859,661 | `make model` |
 
 One 128-bit port carries at most 16 bytes per cycle, half of the fabric's rate, so the four-port
-figure is measured over two or more ports. The synthesis, layout, routed-equivalence and
-gate-level figures are from this release's RTL. The four-port run of `make equiv-hier-x4` is from the
-RTL one change before it (the front end's line count has moved since, in `ckb_fe_ax`), and was
-stopped in its last link once the top level had ended with no answer. The one-port runs with kept
-units and the four-port flat link are from the RTL at the start of this version's changes, and the
-runs of `make equiv` and `make equiv-units` are older still.
+figure is measured over two or more ports. The synthesis, layout, equivalence and gate-level
+figures are from the bridge's current RTL, and each laid-out netlist is the one proved.
 `doc/formal.rst` gives each property with its depth and time.
 
 ## Known issues
@@ -139,43 +135,24 @@ reasoning or a probe.
 - The pin-edge offset of the macros in `syn/pnr/macros.tcl` comes from one failing and two clean
   layout runs, not from a rule of the macro's LEF, so another die size could still show pin-access
   faults at the macros.
-- The top level of the four-port netlist with kept units, proved with the units as boxes, ended
-  at once with no answer on this version's RTL, because the checker found no partner of its own
-  in the RTL for the second register of the reset synchronizer (`u_rst_sync.sync_q[1]`). It was
-  proved in 2 s on the RTL at the start of this version's changes, and the cause was not found.
-  We made two attempts at the equivalence of a whole netlist with its RTL (the flat netlist
-  directly, and the chain through a netlist with kept units), and neither closed.
-- The chain of equivalence proofs from the RTL to the routed netlist is not closed. The netlist
-  synthesized with the units kept is proved against the RTL level by level (`make equiv-hier-x1`,
-  `make equiv-hier-x4`), and each routed netlist against the flat netlist it was laid out from, but
-  the flat netlist against the netlist with kept units ends with no answer. The checker finds no
-  partner for about 3,000 (one-port) and 5,300 (four-port) registers of the netlist with kept
-  units, most of them constant or unread once the units are flattened together, and used up its
-  search budget on the rest. These runs had budgets of 1,500 s (one-port, with only the seven units
-  kept) and 900 s (four-port), where the target gives 3,600 s. The whole flat netlist against its RTL
-  (`make equiv`) also ends with no answer at its budget.
-- The one-port write burst table (`ckb_wr_btable` at `NumPorts` = 1) ends with no answer after
-  3,035 s of its 3,600 s budget in `make equiv-hier-x1`, while the four-port one is proved in 138 s. The points left open
-  begin at `b_id_o`, whose reference holds x for a slot index past the 96 entries. Keeping its
-  pickers as well gave no answer in the 300 s it was run.
-- The level proofs start each kept module after four reset cycles at its own `rst_ni`. That the
-  units see this reset rests on the RTL of `ckb_rst_sync`, whose output is low while the reset pin
-  is low, and on the top-level proof, which holds from power-up. The proofs of the front ends, the
-  port arbiter, the write engine and its intake, trackers, commit stage and burst table, and the
-  read trackers, piece generator and reorder-buffer output take an x of the RTL as any value
-  (`golden_x: dont_care`), which covers reads that can pass the end of an array and defaults
-  that no arm leaves.
-- `make equiv` and `make equiv-units` were run on the synthesized netlists of the earlier RTL and
-  were not run again. `make equiv-units` proves units synthesized alone at their default
-  parameters, which differ from those of the safety unit in both variants (`NumSrc`, `NumInj`) and
-  from those of the four-port units.
-- Hold repair in layout adds about 14,200 buffers on the one-port build and 50,500 on the four-port
-  build, mostly behind input ports, because the minimum input delay is counted from the clock at
-  the port while the clock tree adds about 380 ps at the registers. The register-file macro library
-  has one corner only, and no DRC was run on the merged GDS beyond the router's own check. These
-  buffers also lengthen input paths for setup: before the front end counted a burst's lines from
-  its AW pin register, the four-port layout missed setup at WC by 35.0 ps from `AWLEN` to that
-  count, with 22 hold buffers on the path.
+- `make synth-x4` fails its own check: with wires by fan-out the four-port netlist misses setup by
+  19.1 ps at the slow corner, since synthesis builds each kept unit in place. Its layout meets setup
+  with 164.0 ps to spare at WC. The one-port netlist meets with 20.8 ps.
+- The port budgets count from a virtual clock 340 ps behind the ideal clock, one figure for both
+  builds and both corners. The slow-corner trees reported by layout are 351 to 397 ps (one-port) and
+  379 to 444 ps (four-port), and the fast-corner tree is about 200 ps, read from timing paths rather
+  than measured in full. At 380 ps the one-port layout missed hold at BC by 9.2 ps on outputs such as
+  `s_rdata_o[49]`, so 340 ps was kept, and the inputs still take some hold buffers.
+- The routed netlist is proved against the synthesized netlist whole, register by register, not
+  unit by unit, because the floorplan removes the drivers of module outputs that nothing reads and
+  the checker then refuses a routed unit alone.
+- The level proofs start each kept module after four reset cycles at its own `rst_ni`, and take an
+  x of the RTL as any value (`golden_x: dont_care`) where the RTL has one, which covers defaults that
+  no arm leaves (49 such points in the write trackers, one in the four-port burst table). The reset
+  synchronizer is proved on its own and is a box at the levels above. Why its second register had
+  no partner in the earlier flat flow was not found.
+- The register-file macro library has one corner only, and no DRC was run on the merged GDS beyond
+  the router's own check.
 - 32-byte writes to consecutive addresses on one ID reach 0.643 W beats per cycle against our
   floor of 0.90 for "near full rate" (`test_x1_merge` merge_rate_32_byte_writes, listed in
   `dv/known_failures.txt`). Each single-beat burst holds a write burst slot from AW to B, about 160
@@ -258,7 +235,7 @@ and every assertion named runs in every simulation.
 | write trackers | `info_q[acq_idx]`, `freed_o[wait_idx_q]` | `a_acq_idx_range`, `a_wait_idx_range` |
 | commit stage | tracker flags by `pick_idx` | `a_pick_idx_range` |
 | write engine | `info[done_idx]` | `a_done_idx_range` |
-| burst table | slot state by `b_slot_q`, `sent_q[pred_q]`, `link_sent_q[key_tail_q]`, B observation by port | `a_b_slot_range`, `a_pred_range`, `a_key_tail_range`, `a_obs_port_range` |
+| burst table | slot state by `b_slot_q`, `sent_q[pred_q]`, `link_sent_q[key_tail_q]`, B observation by port | slot-indexed reads padded to 128 entries that read zero past slot 95; `a_b_slot_range`, `a_pred_range`, `a_key_tail_range`, `a_obs_port_range` |
 | read trackers | `sel_q[prev_q]` | `a_prev_in_range` |
 | read piece generator | piece, response, zero and slot by `stage_trk` | `a_stage_in_range` |
 | FIFO | `mem_q[rd_ptr_q]` | `a_pointers_in_range` |
