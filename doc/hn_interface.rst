@@ -360,7 +360,8 @@ Bring-up
 
 Each agent link comes up through the bridge's four-phase handshake with the home on the fabric side.
 After the home's own reset every acknowledge stays low until the reset walk has cleared every entry
-of the snoop filter, which takes 1,024 cycles plus 16. Once ``agent_link_req_i`` is high and the
+of the snoop filter. The walk writes one set per cycle, so no acknowledge rises within 1,024 cycles
+of the end of reset, and the walk is over 1,040 cycles after it. Once ``agent_link_req_i`` is high and the
 agent has no link-down work left, the home raises ``agent_link_ack_o`` and then grants its credits.
 
 Link-down (H8 toward every agent)
