@@ -24,7 +24,7 @@ JOBS ?= $(shell nproc)
 
 include dv/coverage.mk
 
-.PHONY: all lint lint-hn test elab elab-hn model mutants formal compile-x1 compile-x4 test-unit test-sw \
+.PHONY: all lint lint-hn test elab elab-hn model mutants formal compile-hn compile-x1 compile-x4 test-unit test-sw \
   test-sw-hn test-py test-top test-top-verilator clean
 
 all: lint test elab
@@ -111,13 +111,19 @@ compile-x1:
 	@$(call sim_compile,$(X1_FILES) $(X1_HARNESS),tb_x1,$(BUILD)/compile/x1.log) || \
 	  { tail -20 $(BUILD)/compile/x1.log; exit 1; }
 
+compile-hn:
+	@mkdir -p $(BUILD)/compile
+	@$(call sim_compile,$(HN_FILES) $(HN_HARNESS),tb_hn,$(BUILD)/compile/hn.log) || \
+	  { tail -20 $(BUILD)/compile/hn.log; exit 1; }
+
 compile-x4:
 	@mkdir -p $(BUILD)/compile
 	@$(call sim_compile,$(X4_FILES) $(X4_HARNESS),tb_x4,$(BUILD)/compile/x4.log) || \
 	  { tail -20 $(BUILD)/compile/x4.log; exit 1; }
 
 # MUTANTS
-MUTANT_UNITS ?= fe wr rd fab safety regs ctrl port_arb
+# A home-node unit joins once its own tests pass.
+MUTANT_UNITS ?= fe wr rd fab safety regs ctrl port_arb hn_trk hn_sf
 mutants:
 	dv/mutants/run.sh $(MUTANT_UNITS)
 

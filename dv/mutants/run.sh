@@ -44,6 +44,7 @@ PY
     unit_*) target=unit-${test_name#unit_}; build=compile-unit-${test_name#unit_} ;;
     top_x1_*) target=x1-test_x1_${test_name#top_x1_}; build=compile-x1 ;;
     top_x4_*) target=x4-test_x4_${test_name#top_x4_}; build=compile-x4 ;;
+    top_hn_*) target=hn-test_hn_${test_name#top_hn_}; build=compile-hn ;;
     *) echo "$id ERROR unknown test $test_name" > "$out/$id.verdict"; return ;;
   esac
   if ! make -C "$copy" --no-print-directory "$build" > "$copy/build.log" 2>&1; then
@@ -67,7 +68,7 @@ PY
   else
     echo "$id SURVIVED" > "$out/$id.verdict"
   fi
-  rm -rf "$copy"/build/test/x1_* "$copy"/build/test/x4_* "$copy"/rtl "$copy"/dv
+  rm -rf "$copy"/build/test/x1_* "$copy"/build/test/x4_* "$copy"/build/test/hn_* "$copy"/rtl "$copy"/dv
 }
 export -f run_one
 export out
