@@ -222,9 +222,12 @@ An operation taken in cycle *t* has its result in cycle *t* + 4, later only by b
 operation on a set therefore reads it only after every earlier operation on that set has written it.
 The next operation of the set reads its busy ways in S1 no earlier than the cycle after the result,
 which is the first cycle in which the table shows the hold, so the table must show every hold from
-the cycle after the result that gives it. The table offers its highest-priority operation every cycle
-(``SF_REL``, then ``SF_FINAL`` or ``SF_EVICT``, then ``SF_ACQ``), and an offer that is not taken may
-change in the next cycle. This is the release-class bypass.
+the cycle after the result that gives it.
+
+The table picks its next operation by priority (``SF_REL``, then ``SF_FINAL`` or ``SF_EVICT``, then
+``SF_ACQ``) into a two-entry queue whose head is offered until the filter takes it. This is the
+release-class bypass. A release-class operation can therefore wait behind one held operation, for at
+most the set hold of three cycles, the walk's reserve of four and one forced walk slot.
 
 The walk keeps a budget that is set to 7 when a walk starts, drops by one each cycle, and gains 7 at
 each walk slot from the lower of its value and zero. The slot is forced while the budget is zero or

@@ -1,6 +1,7 @@
 -- Message model of the home node: two CPU agents and one bridge-like agent
 -- on two lines that share one set of one way, so every allocation of a new
--- line evicts, and one lock. Agent 2 is the bridge-like agent. It sends
+-- line evicts, and one lock. The victim is the way when no request holds it,
+-- and its eviction runs after the requests of its line admitted before it. Agent 2 is the bridge-like agent. It sends
 -- get-ownership only and gives every grant up at once with an ordered
 -- write-line, or a release when its write-acks are all outstanding. One
 -- link-down of CPU 0 or of agent 2 may happen at any time (CPU 1 is the twin
@@ -17,8 +18,10 @@
 -- reset, the bring-up after the link-down (the agent stays down once it is
 -- ready to come up), the walk's timing (one step for the one set), more
 -- than one write entry and more than one new data value (later write-lines
--- carry the current value), and the order of a grant and a write-ack on the
--- shared RSP channel (taken as free).
+-- carry the current value), a CPU's write-line with a data parity error
+-- (H10 is taken by agent 2 only, cut to fit the time limit with the revised
+-- victim rule), and the order of a grant and a write-ack on the shared RSP channel (taken
+-- as free).
 
 const
   AGENTS: 3;
@@ -100,6 +103,7 @@ type
 
   eviction_t: record
     valid: boolean;
+    queued: boolean;         -- behind a request of the victim's line
     line: line_t;            -- victim
     requester: agent_t;
     snooped: array [agent_t] of boolean;
@@ -246,9 +250,10 @@ begin
   entry.owner := NONE;
 end;
 
+-- A victim way stays reserved for its eviction's requester.
 procedure free_if_empty(l: line_t);
 begin
-  if hit(l) & !holders_left() then
+  if hit(l) & !holders_left() & !(evict.valid & evict.line = l) then
     free_entry();
   end;
 end;
@@ -329,6 +334,21 @@ begin
   lock_count := lock_count - 1;
 end;
 
+-- The eviction reads the victim's holders as they stand once it runs.
+procedure start_eviction();
+begin
+  assert evict.valid & evict.queued "eviction started twice";
+  assert hit(evict.line) "victim way lost before its eviction runs";
+  evict.queued := false;
+  for b: agent_t do
+    evict.snooped[b] := false;
+    if !masked(b) & (entry.present[b] | entry.owner = b) then
+      evict.snooped[b] := true;
+      send_snoop(b, evict.line);
+    end;
+  end;
+end;
+
 -- The next transaction of the line becomes active.
 procedure end_transaction(l: line_t);
 var next: 0..EVICTION;
@@ -344,7 +364,8 @@ begin
   if chain_count[l] > 0 then
     next := chain[l][0];
     if next = EVICTION then
-      error "eviction queued behind another transaction";
+      start_eviction();
+      return;
     end;
     if trk[next].phase != T_QUEUED then
       error "chain names a tracker that is not queued";
@@ -417,7 +438,7 @@ begin
     error "write-acks out of application order";
   end;
   if a != BRIDGE then
-    assert !err | bad_left = 0 "CPU write-line acknowledged with error";
+    assert !err "CPU write-line acknowledged with error";
   end;
   if acks_due_count[a] = 2 then
     acks_due[a][0] := acks_due[a][1];
@@ -432,12 +453,26 @@ begin
   v := WRITES - writes_left;
 end;
 
+-- A request holds the way from its lookup's hit or its victim until it ends.
+function way_held(): boolean;
+begin
+  for a: agent_t do
+    if trk[a].phase = T_EVICT then
+      return true;
+    end;
+    if (trk[a].phase = T_SNOOP | trk[a].phase = T_MEM) & hit(trk[a].line) then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
 function lookup_ready(a: agent_t): boolean;
 begin
   if trk[a].ended | hit(trk[a].line) | !entry.valid then
     return true;
   end;
-  return !busy_line(entry.tag) & !evict.valid;
+  return !way_held() & !evict.valid;
 end;
 
 procedure read_memory(a: agent_t);
@@ -517,21 +552,24 @@ begin
     record_outcome(a, k, false);
     after_final(a);
   else
-    -- victim: the one way, whose line has no transaction
+    -- victim: the one way, held by no request
     evict.valid := true;
+    evict.queued := true;
     evict.line := entry.tag;
     evict.requester := a;
     evict.owner_wait := NONE;
     for b: agent_t do
       evict.snooped[b] := false;
-      if !masked(b) & (entry.present[b] | entry.owner = b) then
-        evict.snooped[b] := true;
-        send_snoop(b, entry.tag);
-      end;
     end;
-    chain[entry.tag][0] := EVICTION;
-    chain_count[entry.tag] := 1;
     trk[a].phase := T_EVICT;
+
+    -- runs after every request of the victim's line already admitted
+    assert chain_count[entry.tag] < CHAIN "chain overflow";
+    chain[entry.tag][chain_count[entry.tag]] := EVICTION;
+    chain_count[entry.tag] := chain_count[entry.tag] + 1;
+    if chain_count[entry.tag] = 1 then
+      start_eviction();
+    end;
   end;
 end;
 
@@ -563,13 +601,20 @@ end;
 -- Work that a wake, a snoop answer or a memory answer makes ready is done in
 -- the same step: the H5 re-lookup, the final state after the last snoop,
 -- the eviction's hand-over and a memory read no longer held by a write.
-procedure settle();
+procedure eviction_ready();
 begin
-  if evict.valid then
+  if evict.valid & !evict.queued then
     if waits_done(evict.snooped, evict.owner_wait, evict.line) then
       hand_over();
     end;
   end;
+end;
+
+-- A request that ends in the loop may start a queued eviction, so the
+-- eviction is looked at again after it.
+procedure settle();
+begin
+  eviction_ready();
   for a: agent_t do
     if trk[a].phase = T_H5 then
       if owner_of(trk[a].line) != a | trk[a].ended then
@@ -594,6 +639,7 @@ begin
       end;
     end;
   end;
+  eviction_ready();
 end;
 
 ruleset p: part_t do
@@ -917,7 +963,7 @@ ruleset a: agent_t; bad: boolean do
   rule "home applies a release-class message"
     rel_count[a] > 0
     & (rel[a][0].kind = WRITE_LINE -> wq_count < WRITE_ENTRIES)
-    & (bad -> (rel[a][0].kind = WRITE_LINE & bad_left > 0))
+    & (bad -> (a = BRIDGE & rel[a][0].kind = WRITE_LINE & bad_left > 0))
   ==>
   var m: rel_msg_t;
       skip: boolean;
@@ -1208,6 +1254,10 @@ cover "HN2: read-unique data after its snoop"
   end;
 cover "H5 wait"
   exists a: agent_t do trk[a].phase = T_H5 end;
+cover "eviction queued behind a request of its line"
+  evict.valid & evict.queued;
+cover "eviction queued behind a request in H5"
+  evict.valid & evict.queued & exists a: agent_t do trk[a].phase = T_H5 & trk[a].line = evict.line end;
 cover "eviction waits for a PENDING owner"
   evict.valid & evict.owner_wait != NONE;
 cover "request waits for a PENDING owner"

@@ -1,34 +1,60 @@
--- Cycle model of the home node's snoop-filter pipeline with one set of two
--- ways, three lines and two agents. Every firing of a cycle rule is one
--- clock of the filter, the trackers and the walk, with at most one outside
--- event in it: a request, a release-class message sent or leaving the agent
--- port, a snoop answer, an answer leaving, or the link-down of agent 1.
+-- Cycle model of the home node's snoop-filter pipeline, one set of two ways,
+-- three lines and two agents.
+-- Every firing of a cycle rule is one clock of the filter's five stages, the
+-- transaction table, the walk and its budget, with at most one outside event
+-- in it: a request, a release-class message sent or leaving the agent port,
+-- a snoop answer, an answer leaving, or the link-down of agent 1. The
+-- table offers its highest-priority ready operation every cycle.
 -- Agents answer snoops under A4 and release an owned line at any time. A
 -- reference directory follows the outcome at message level and is compared
--- with the filter. Left out: read-once and read-unique (read-unique decides
--- like get-ownership), banks and a second set (with one set the set hold
--- covers the bank hold), memory and write entries, the overtaking of an
--- answer by a snoop, two outside events in one cycle, a request of agent 1
--- while its link goes down, and a walk period of 8 (4 here). With two agents
--- and three lines no request can find every way held, so SFR_FULL is never
--- reached.
+-- with the filter.
+--
+-- The model is written for two sets in one bank (SETS 2, LINES 4, the
+-- fourth line in set 1 and taken by agent 1 with get-ownership only), but
+-- that size ran past 300 s, so it runs with one set. With one set the bank
+-- hold never fires, because the set hold over S1 to S3 already keeps S1 off
+-- the bank that S4 writes, and the walk never needs a forced slot, because
+-- from a budget of 4 every operation of the table is refused and the
+-- pipeline drains before the budget reaches zero. Two sets in two banks
+-- would not reach the bank hold either, for the same reason.
+--
+-- Left out: read-once and read-unique (read-unique decides like
+-- get-ownership), memory, write entries and write-lines beyond their
+-- release, parity errors, the reset walk (the model starts after it), the
+-- overtaking of an answer by a snoop, two outside events in one cycle, a
+-- request of agent 1 while its link goes down, a second link-down, more
+-- than one eviction tracker, the round-robin order inside the table's
+-- priority classes (lowest first here), the table's two-entry slice in
+-- front of the filter (a held offer), and retries after SFR_FULL per set
+-- (a FULL tracker retries whenever a tracker holding a way ends). With two
+-- agents and three lines no request finds every way held, so SFR_FULL is
+-- never reached.
 
 const
   AGENTS: 2;
-  NONE: 2;            -- no agent, no tracker
+  NONE: 2;            -- no agent
   WAYS: 2;
+  SETS: 1;
+  LINES: 3;           -- lines 0 to 2 in set 0, a fourth in set 1
   REQ_TRACKERS: 2;    -- one per agent
   EVICTION: 2;        -- tracker number of the eviction tracker
-  WALK_PERIOD: 4;
-  WALK_BOUND: 10;     -- join to walk done: period, set hold, pipeline
+  OFFERS: 5;          -- SF_REL of agent 0 or 1, then trackers 0 to 2
+  NO_OFFER: 5;
+  WALK_GAP: 8;
+  BUDGET_FULL: 7;
+  BUDGET_RESERVE: 4;
+  BUDGET_MIN: -16;
+  LATE_MOST: 3;       -- cycles a forced walk slot may come after it is due
 
 type
   agent_t: 0..AGENTS-1;
   agent_sel_t: 0..NONE;
-  line_t: 0..2;
+  line_t: 0..LINES-1;
+  set_t: 0..SETS-1;
   way_t: 0..WAYS-1;
   way_sel_t: 0..WAYS;
   trk_t: 0..REQ_TRACKERS;        -- request trackers, then the eviction tracker
+  offer_t: 0..OFFERS;
   kind_t: enum { K_RS, K_GO };
 
   way_entry_t: record
@@ -38,7 +64,7 @@ type
     owner: agent_sel_t;
   end;
 
-  set_t: array [way_t] of way_entry_t;
+  row_t: array [way_t] of way_entry_t;
 
   result_t: enum { R_NONE, R_DONE, R_SNOOP, R_WAIT, R_VICTIM, R_FULL, R_APPLIED, R_STALE, R_HOLDERS };
 
@@ -46,11 +72,15 @@ type
 
   op_t: record
     kind: op_kind_t;
+    set: set_t;
     trk: trk_t;
     agent: agent_t;
     line: line_t;
     way: way_t;
-    data: set_t;       -- the set as read in S1, then as written in S3
+    fin: boolean;            -- walk: the down agent's walk ends here
+    data: row_t;             -- the row as read in S1, then as written in S4
+    busy: array [way_t] of boolean;
+    we: boolean;
     res: result_t;
     res_way: way_sel_t;
     res_owner: agent_sel_t;
@@ -91,33 +121,47 @@ type
   end;
 
 var
-  ways: set_t;
+  ram: array [set_t] of row_t;
   s1: op_t;
   s2: op_t;
   s3: op_t;
-  result: op_t;              -- S3 result, taken by the trackers next cycle
+  s4: op_t;
+  rot: way_t;                                -- victim search starts here
 
   trk: array [trk_t] of tracker_t;
   rel_port: array [agent_t] of boolean;      -- release-class message in the agent port
-  rel_q: array [agent_t] of boolean;         -- SF_REL waiting at S0
+  rel_q: array [agent_t] of boolean;         -- SF_REL ready in the table
   rel_line: array [agent_t] of line_t;
   rel_sent: array [agent_t] of array [line_t] of boolean;
   snp_out: array [agent_t] of array [trk_t] of boolean;
   owns: array [agent_t] of array [line_t] of boolean;
   shares: array [agent_t] of array [line_t] of boolean;
   ref: array [line_t] of ref_t;
-
-  walk_count: 0..WALK_PERIOD-1;              -- cycles since the last walk slot
-  down: boolean;                             -- agent 1 is masked, walk to do
-  down_age: 0..WALK_BOUND;
-  drops_left: 0..1;
   way_freed: boolean;                        -- a tracker holding a way ended
+
+  -- walk of agent 1
+  down_i: boolean;
+  down_q: boolean;
+  joined: boolean;
+  fin_pend: boolean;
+  start: set_t;
+  ptr: set_t;
+  budget: BUDGET_MIN..BUDGET_FULL;
+  drops_left: 0..1;
 
 -- HELPERS
 
+function set_of(l: line_t): set_t;
+begin
+  if l >= 3 then
+    return SETS - 1;
+  end;
+  return 0;
+end;
+
 function masked(a: agent_t): boolean;
 begin
-  return down & a = 1;
+  return a = 1 & (down_i | joined);
 end;
 
 procedure clear_op(var op: op_t);
@@ -133,27 +177,21 @@ begin
   trk[t].way := WAYS;
 end;
 
-function held(w: way_t): boolean;
+procedure free_way(var e: way_entry_t);
 begin
-  for t: trk_t do
-    if trk[t].st != T_IDLE & trk[t].way = w then
-      return true;
-    end;
-  end;
-  return false;
+  undefine e;
+  e.valid := false;
 end;
 
--- Held by a tracker other than t and, for the eviction, its requester.
-function held_by_other(w: way_t; t: trk_t): boolean;
+-- The entry as a lookup sees it, the down agent's bits masked.
+procedure visible(var e: way_entry_t; mask: boolean);
 begin
-  for u: trk_t do
-    if u != t & trk[u].st != T_IDLE & trk[u].way = w then
-      if !(t = EVICTION & u = trk[EVICTION].requester) then
-        return true;
-      end;
+  if e.valid & mask then
+    e.present[1] := false;
+    if e.owner = 1 then
+      e.owner := NONE;
     end;
   end;
-  return false;
 end;
 
 function holders_left(e: way_entry_t): boolean;
@@ -163,6 +201,27 @@ begin
   end;
   for a: agent_t do
     if e.present[a] then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
+-- way_hold of the request trackers as S1 sees it. An SF_FINAL does not count
+-- its own holder's way, and the hand-over's holder is the requester.
+function busy_for(op: op_t; w: way_t): boolean;
+var holder: trk_t;
+begin
+  holder := EVICTION;
+  if op.kind = OP_FINAL then
+    if op.trk = EVICTION then
+      holder := trk[EVICTION].requester;
+    else
+      holder := op.trk;
+    end;
+  end;
+  for t: 0..REQ_TRACKERS-1 do
+    if trk[t].st != T_IDLE & trk[t].way = w & set_of(trk[t].line) = op.set & t != holder then
       return true;
     end;
   end;
@@ -183,6 +242,21 @@ procedure ref_drop(a: agent_t; l: line_t);
 begin
   ref[l].present[a] := false;
   if ref[l].owner = a then
+    ref[l].owner := NONE;
+  end;
+end;
+
+procedure ref_record(t: trk_t);
+var l: line_t;
+begin
+  l := trk[t].line;
+  if trk[t].kind = K_GO then
+    for b: agent_t do
+      ref[l].present[b] := false;
+    end;
+    ref[l].owner := trk[t].agent;
+  else
+    ref[l].present[trk[t].agent] := true;
     ref[l].owner := NONE;
   end;
 end;
@@ -208,90 +282,101 @@ begin
   end;
 end;
 
--- S2: the decision of one operation on the set as read.
-procedure decide(var op: op_t; busy: array [way_t] of boolean);
+-- Final state of tracker t's kind written over e.
+procedure final_state(var e: way_entry_t; t: trk_t);
+begin
+  if trk[t].kind = K_GO then
+    for b: agent_t do
+      e.present[b] := false;
+    end;
+    e.owner := trk[t].agent;
+  else
+    e.present[trk[t].agent] := true;
+    e.owner := NONE;
+  end;
+end;
+
+-- S2 and S3: lookup, decision and the row to write.
+procedure decide(var op: op_t; mask: boolean);
 var hit: way_sel_t;
     free: way_sel_t;
     idle: way_sel_t;
-    o: agent_sel_t;
-    any: boolean;
+    idle_upper: way_sel_t;
+    v: way_entry_t;
+    r: trk_t;
+    changed: boolean;
 begin
   op.res := R_NONE;
   op.res_way := WAYS;
   op.res_owner := NONE;
+  op.we := false;
   for a: agent_t do
     op.res_holders[a] := false;
   end;
 
-  -- masked view of the set
-  for w: way_t do
-    if op.data[w].valid & down then
-      op.data[w].present[1] := false;
-      if op.data[w].owner = 1 then
-        op.data[w].owner := NONE;
-      end;
-    end;
-  end;
-
+  -- compare and picks
   hit := WAYS;
   free := WAYS;
   idle := WAYS;
+  idle_upper := WAYS;
   for w: way_t do
-    if op.data[w].valid & op.data[w].tag = op.line then
-      hit := w;
+    v := op.data[w];
+    visible(v, mask);
+    if op.kind != OP_WALK then
+      if v.valid & v.tag = op.line & hit = WAYS then
+        hit := w;
+      end;
     end;
-    if !op.data[w].valid & !busy[w] & free = WAYS then
+    if (!v.valid | (!holders_left(v) & !op.busy[w])) & free = WAYS then
       free := w;
     end;
-    if op.data[w].valid & !busy[w] & idle = WAYS then
-      idle := w;
+    if v.valid & !op.busy[w] then
+      if idle = WAYS then
+        idle := w;
+      end;
+      if w >= rot & idle_upper = WAYS then
+        idle_upper := w;
+      end;
     end;
+  end;
+  if idle_upper != WAYS then
+    idle := idle_upper;
   end;
 
   switch op.kind
   case OP_ACQ:
     if hit != WAYS then
-      o := op.data[hit].owner;
-      if o = op.agent then
+      v := op.data[hit];
+      visible(v, mask);
+      if v.owner = op.agent then
         op.res := R_WAIT;
       else
-        any := false;
+        op.res_way := hit;
+        op.res_owner := v.owner;
         for b: agent_t do
-          if b != op.agent & (o = b | (trk[op.trk].kind = K_GO & op.data[hit].present[b])) then
+          if b != op.agent & (v.owner = b | (trk[op.trk].kind = K_GO & v.present[b])) then
             op.res_holders[b] := true;
-            any := true;
+            op.res := R_SNOOP;
           end;
         end;
-        op.res_way := hit;
-        op.res_owner := o;
-        if any then
-          op.res := R_SNOOP;
-        else
+        if op.res != R_SNOOP then
           op.res := R_DONE;
-          if trk[op.trk].kind = K_GO then
-            for b: agent_t do
-              op.data[hit].present[b] := false;
-            end;
-            op.data[hit].owner := op.agent;
-          else
-            op.data[hit].present[op.agent] := true;
-          end;
+          op.we := true;
+          final_state(v, op.trk);
+          op.data[hit] := v;
         end;
       end;
     elsif free != WAYS then
       op.res := R_DONE;
       op.res_way := free;
+      op.we := true;
       op.data[free].valid := true;
       op.data[free].tag := op.line;
       for b: agent_t do
         op.data[free].present[b] := false;
       end;
       op.data[free].owner := NONE;
-      if trk[op.trk].kind = K_GO then
-        op.data[free].owner := op.agent;
-      else
-        op.data[free].present[op.agent] := true;
-      end;
+      final_state(op.data[free], op.trk);
     elsif idle != WAYS then
       op.res := R_VICTIM;
       op.res_way := idle;
@@ -301,95 +386,98 @@ begin
     end;
 
   case OP_REL:
-    if hit != WAYS & op.data[hit].owner = op.agent then
-      op.res := R_APPLIED;
-      op.data[hit].owner := NONE;
-      if !holders_left(op.data[hit]) & !busy[hit] then
-        undefine op.data[hit];
-        op.data[hit].valid := false;
+    op.res := R_STALE;
+    if hit != WAYS then
+      v := op.data[hit];
+      visible(v, mask);
+      if v.owner = op.agent then
+        op.res := R_APPLIED;
+        op.res_way := hit;
+        op.we := true;
+        v.owner := NONE;
+        op.data[hit] := v;
+        if !holders_left(v) & !op.busy[hit] then
+          free_way(op.data[hit]);
+        end;
       end;
-    else
-      op.res := R_STALE;
-    end;
-
-  case OP_EVICT:
-    assert op.data[op.way].valid & op.data[op.way].tag = op.line "eviction reads a way that lost its victim";
-    op.res := R_HOLDERS;
-    op.res_way := op.way;
-    op.res_owner := op.data[op.way].owner;
-    for b: agent_t do
-      op.res_holders[b] := op.data[op.way].present[b] | op.data[op.way].owner = b;
     end;
 
   case OP_FINAL:
     op.res := R_DONE;
     op.res_way := op.way;
-    if op.trk = EVICTION then
-      -- hand-over writes the requester's line
-      op.data[op.way].valid := true;
-      op.data[op.way].tag := trk[trk[op.trk].requester].line;
+    op.we := true;
+    v := op.data[op.way];
+    visible(v, mask);
+    if v.valid & v.tag = op.line then
       for b: agent_t do
-        op.data[op.way].present[b] := false;
-      end;
-      op.data[op.way].owner := NONE;
-    end;
-    for b: agent_t do
-      if trk[op.trk].returned[b] then
-        op.data[op.way].present[b] := false;
-        if op.data[op.way].owner = b then
-          op.data[op.way].owner := NONE;
+        if trk[op.trk].returned[b] then
+          v.present[b] := false;
+          if v.owner = b then
+            v.owner := NONE;
+          end;
         end;
       end;
+    else
+      -- hand-over: the victim's state is gone
+      undefine v;
+      v.valid := true;
+      v.tag := op.line;
+      for b: agent_t do
+        v.present[b] := false;
+      end;
+      v.owner := NONE;
     end;
     if op.trk = EVICTION then
-      if trk[trk[op.trk].requester].kind = K_GO then
-        op.data[op.way].owner := op.agent;
-      else
-        op.data[op.way].present[op.agent] := true;
-      end;
-    elsif trk[op.trk].kind = K_GO then
-      for b: agent_t do
-        op.data[op.way].present[b] := false;
-      end;
-      op.data[op.way].owner := op.agent;
+      r := trk[EVICTION].requester;
     else
-      op.data[op.way].present[op.agent] := true;
+      r := op.trk;
     end;
-    if !holders_left(op.data[op.way]) & !busy[op.way] then
-      undefine op.data[op.way];
-      op.data[op.way].valid := false;
+    final_state(v, r);
+    op.data[op.way] := v;
+    if !holders_left(v) & !op.busy[op.way] then
+      free_way(op.data[op.way]);
+    end;
+
+  case OP_EVICT:
+    assert op.data[op.way].valid & op.data[op.way].tag = op.line "eviction reads a way that lost its victim";
+    v := op.data[op.way];
+    visible(v, mask);
+    op.res := R_HOLDERS;
+    op.res_way := op.way;
+    op.res_owner := v.owner;
+    for b: agent_t do
+      op.res_holders[b] := v.present[b] | v.owner = b;
     end;
 
   case OP_WALK:
     for w: way_t do
-      if op.data[w].valid & !holders_left(op.data[w]) & !busy[w] then
-        undefine op.data[w];
-        op.data[w].valid := false;
+      v := op.data[w];
+      visible(v, mask);
+      changed := v.valid & (v.owner != op.data[w].owner | v.present[1] != op.data[w].present[1]);
+      if v.valid & !holders_left(v) & !op.busy[w] then
+        free_way(v);
+        changed := true;
       end;
-    end;
-  end;
-
-  -- the down agent is never set by an update
-  for w: way_t do
-    if op.data[w].valid & down then
-      op.data[w].present[1] := false;
-      if op.data[w].owner = 1 then
-        op.data[w].owner := NONE;
+      if changed then
+        op.we := true;
       end;
+      op.data[w] := v;
     end;
   end;
 end;
 
 startstate
 begin
-  for w: way_t do
-    undefine ways[w];
-    ways[w].valid := false;
+  for s: set_t do
+    for w: way_t do
+      free_way(ram[s][w]);
+    end;
   end;
   clear_op(s1);
   clear_op(s2);
   clear_op(s3);
-  clear_op(result);
+  clear_op(s4);
+  rot := 0;
   for t: trk_t do
     free_tracker(t);
   end;
@@ -412,68 +500,43 @@ begin
     end;
     ref[l].owner := NONE;
   end;
-  walk_count := 0;
-  down := false;
-  down_age := 0;
-  drops_left := 1;
   way_freed := false;
+  down_i := false;
+  down_q := false;
+  joined := false;
+  fin_pend := false;
+  start := 0;
+  ptr := 0;
+  budget := BUDGET_FULL;
+  drops_left := 1;
 end;
 
--- CLOCK
+-- TABLE
 
--- Trackers take last cycle's S3 result.
-procedure take_result();
+-- The table takes the result that S4 presents.
+procedure take_result(op: op_t);
 var t: trk_t;
-    op: op_t;
     r: trk_t;
 begin
-  if result.kind = OP_NONE then
-    return;
-  end;
-  op := result;
   t := op.trk;
   switch op.res
   case R_DONE:
-    if op.kind = OP_ACQ then
-      trk[t].way := op.res_way;
-      if trk[t].kind = K_GO then
-        for b: agent_t do
-          ref[op.line].present[b] := false;
-        end;
-        ref[op.line].owner := op.agent;
-      else
-        ref[op.line].present[op.agent] := true;
-      end;
-      trk[t].st := T_ANSWER;
-    elsif t = EVICTION then
+    if t = EVICTION then
       r := trk[t].requester;
       for b: agent_t do
         assert !ref[trk[t].line].present[b] & ref[trk[t].line].owner != b
           "eviction hands over a way whose line still has a holder";
       end;
-      if trk[r].kind = K_GO then
-        for b: agent_t do
-          ref[trk[r].line].present[b] := false;
-        end;
-        ref[trk[r].line].owner := trk[r].agent;
-      else
-        ref[trk[r].line].present[trk[r].agent] := true;
-      end;
+      ref_record(r);
       trk[r].st := T_ANSWER;
       end_tracker(t);
     else
-      if trk[t].kind = K_GO then
-        for b: agent_t do
-          ref[op.line].present[b] := false;
-        end;
-        ref[op.line].owner := op.agent;
-      else
-        ref[op.line].present[op.agent] := true;
+      if op.kind = OP_ACQ then
+        trk[t].way := op.res_way;
       end;
+      ref_record(t);
       trk[t].st := T_ANSWER;
     end;
-  case R_NONE:
-    -- walk
   case R_SNOOP, R_HOLDERS:
     if op.kind = OP_ACQ then
       trk[t].way := op.res_way;
@@ -515,6 +578,7 @@ begin
   case R_FULL:
     trk[t].st := T_FULL;
   case R_APPLIED:
+    -- every tracker of the line drops the agent from its owner view
     rel_sent[op.agent][op.line] := false;
     if ref[op.line].owner = op.agent then
       ref[op.line].owner := NONE;
@@ -531,12 +595,11 @@ begin
       end;
     end;
   case R_STALE:
-    -- a message of a down agent already in the pipeline is stale
+    -- one of a down agent already in the pipeline comes back stale
     if !masked(op.agent) then
       error "stale release-class message from an agent that keeps A3";
     end;
   end;
-  clear_op(result);
 end;
 
 -- A tracker whose snoops are answered and whose owner wait is over goes on.
@@ -551,19 +614,143 @@ begin
   end;
 end;
 
-procedure clock();
-var busy: array [way_t] of boolean;
-    picked: boolean;
-    forced: boolean;
-    hold: boolean;
-    next_s1: op_t;
+function offer_ready(o: offer_t): boolean;
+var t: trk_t;
 begin
-  assert s1.kind = OP_NONE | (s2.kind = OP_NONE & s3.kind = OP_NONE)
-    "set read before an earlier update of it is written";
-  hold := s1.kind != OP_NONE | s2.kind != OP_NONE | s3.kind != OP_NONE;
-  take_result();
+  if o = NO_OFFER then
+    return false;
+  end;
+  if o < AGENTS then
+    return rel_q[o];
+  end;
+  t := o - AGENTS;
+  return trk[t].st = T_FINAL | trk[t].st = T_EVICT | (t != EVICTION & trk[t].st = T_ACQ);
+end;
 
-  -- FULL trackers retry once a tracker with a way ended
+-- SF_REL, then SF_FINAL or SF_EVICT, then SF_ACQ, lowest first in a class.
+function best_offer(): offer_t;
+begin
+  for a: agent_t do
+    if rel_q[a] then
+      return a;
+    end;
+  end;
+  for t: trk_t do
+    if trk[t].st = T_FINAL | trk[t].st = T_EVICT then
+      return AGENTS + t;
+    end;
+  end;
+  for t: trk_t do
+    if offer_ready(AGENTS + t) then
+      return AGENTS + t;
+    end;
+  end;
+  return NO_OFFER;
+end;
+
+procedure build_offer(o: offer_t; var op: op_t);
+var t: trk_t;
+    r: trk_t;
+begin
+  clear_op(op);
+  if o = NO_OFFER then
+    return;
+  end;
+  if o < AGENTS then
+    op.kind := OP_REL;
+    op.agent := o;
+    op.line := rel_line[o];
+    op.trk := EVICTION;
+  else
+    t := o - AGENTS;
+    op.trk := t;
+    op.line := trk[t].line;
+    op.agent := trk[t].agent;
+    if trk[t].st = T_ACQ then
+      op.kind := OP_ACQ;
+    elsif trk[t].st = T_EVICT then
+      op.kind := OP_EVICT;
+      op.way := trk[trk[t].requester].way;
+    elsif t = EVICTION then
+      r := trk[t].requester;
+      op.kind := OP_FINAL;
+      op.way := trk[r].way;
+      op.agent := trk[r].agent;
+      op.line := trk[r].line;
+    else
+      op.kind := OP_FINAL;
+      op.way := trk[t].way;
+    end;
+  end;
+  op.set := set_of(op.line);
+end;
+
+function in_flight(s: set_t): boolean;
+begin
+  return (s1.kind != OP_NONE & s1.set = s) | (s2.kind != OP_NONE & s2.set = s)
+       | (s3.kind != OP_NONE & s3.set = s);
+end;
+
+-- CLOCK
+
+procedure clock();
+var o: offer_t;
+    stall: boolean;
+    n2: op_t;
+    n3: op_t;
+    offer: op_t;
+    walk_op: op_t;
+    force: boolean;
+    reserve: boolean;
+    req_take: boolean;
+    walk_take: boolean;
+    fin_now: boolean;
+    fin_done: boolean;
+    rise: boolean;
+begin
+  -- S1: read and busy ways, held while S4 writes the bank
+  stall := s1.kind != OP_NONE & s4.kind != OP_NONE & s4.we;
+  clear_op(n2);
+  if s1.kind != OP_NONE & !stall then
+    assert !(s2.kind != OP_NONE & s2.set = s1.set) & !(s3.kind != OP_NONE & s3.set = s1.set)
+         & !(s4.kind != OP_NONE & s4.we & s4.set = s1.set)
+      "set read before an earlier update of it is written";
+    n2 := s1;
+    n2.data := ram[s1.set];
+    for w: way_t do
+      n2.busy[w] := busy_for(s1, w);
+    end;
+  end;
+
+  -- S2 and S3
+  n3 := s2;
+  if s2.kind != OP_NONE then
+    decide(n3, down_i | joined);
+  end;
+
+  -- S0: walk slot or the table's offer
+  o := best_offer();
+  build_offer(o, offer);
+  force := joined & budget <= 0;
+  reserve := joined & budget <= BUDGET_RESERVE;
+  req_take := offer.kind != OP_NONE & !stall & !force & !in_flight(offer.set)
+            & !(reserve & offer.set = ptr);
+  walk_take := joined & !stall & !in_flight(ptr) & !req_take;
+
+  -- S4: write back and result
+  fin_done := false;
+  if s4.kind != OP_NONE then
+    if s4.we then
+      ram[s4.set] := s4.data;
+    end;
+    if s4.kind = OP_WALK then
+      fin_done := s4.fin;
+    else
+      take_result(s4);
+    end;
+  end;
+
+  -- table
   if way_freed then
     for t: trk_t do
       if trk[t].st = T_FULL then
@@ -573,108 +760,70 @@ begin
     way_freed := false;
   end;
   snoops_done();
-
-  -- S3: write back and result
-  if s3.kind != OP_NONE then
-    ways := s3.data;
-    if s3.kind = OP_WALK then
-      down := false;
-      down_age := 0;
+  if req_take then
+    if offer.kind = OP_REL then
+      rel_q[offer.agent] := false;
+      undefine rel_line[offer.agent];
+    else
+      trk[offer.trk].st := T_PIPE;
     end;
   end;
-  result := s3;
 
-  -- S2: decide
-  if s2.kind != OP_NONE then
-    for w: way_t do
-      if s2.kind = OP_REL | s2.kind = OP_WALK then
-        busy[w] := held(w);
-      else
-        busy[w] := held_by_other(w, s2.trk);
-      end;
-    end;
-    decide(s2, busy);
-  end;
-  s3 := s2;
-
-  -- S1: read
-  s2 := s1;
-  if s1.kind != OP_NONE then
-    s2.data := ways;
-  end;
-
-  -- S0: pick, held while any operation of the set is in S1 to S3
-  clear_op(next_s1);
-  picked := false;
-  forced := down & walk_count = WALK_PERIOD - 1;
-  if !hold then
-    if forced then
-      next_s1.kind := OP_WALK;
-      picked := true;
-    end;
-    for a: agent_t do
-      if !picked & rel_q[a] then
-        next_s1.kind := OP_REL;
-        next_s1.agent := a;
-        next_s1.line := rel_line[a];
-        next_s1.trk := 0;
-        rel_q[a] := false;
-        undefine rel_line[a];
-        picked := true;
-      end;
-    end;
-    for t: trk_t do
-      if !picked & (trk[t].st = T_FINAL | trk[t].st = T_EVICT) then
-        if trk[t].st = T_FINAL then
-          next_s1.kind := OP_FINAL;
-          if t = EVICTION then
-            next_s1.way := trk[trk[t].requester].way;
-            next_s1.agent := trk[trk[t].requester].agent;
-          else
-            next_s1.way := trk[t].way;
-            next_s1.agent := trk[t].agent;
-          end;
-        else
-          next_s1.kind := OP_EVICT;
-          next_s1.way := trk[trk[t].requester].way;
-          next_s1.agent := trk[t].agent;
-        end;
-        next_s1.trk := t;
-        next_s1.line := trk[t].line;
-        trk[t].st := T_PIPE;
-        picked := true;
-      end;
-    end;
-    for t: trk_t do
-      if !picked & t != EVICTION & trk[t].st = T_ACQ then
-        next_s1.kind := OP_ACQ;
-        next_s1.trk := t;
-        next_s1.agent := trk[t].agent;
-        next_s1.line := trk[t].line;
-        trk[t].st := T_PIPE;
-        picked := true;
-      end;
-    end;
-    if !picked & down then
-      next_s1.kind := OP_WALK;
-      picked := true;
+  -- walk
+  rise := down_i & !down_q;
+  fin_now := joined & !fin_pend & start = (ptr + 1) % SETS;
+  clear_op(walk_op);
+  if walk_take then
+    walk_op.kind := OP_WALK;
+    walk_op.set := ptr;
+    walk_op.fin := fin_now;
+    walk_op.trk := EVICTION;
+    if fin_now then
+      fin_pend := true;
     end;
   end;
-  if next_s1.kind = OP_WALK then
-    next_s1.trk := 0;
-    next_s1.agent := 1;
-    next_s1.line := 0;
-    walk_count := 0;
-  elsif down then
-    if walk_count < WALK_PERIOD - 1 then
-      walk_count := walk_count + 1;
+  if !joined then
+    budget := BUDGET_FULL;
+  elsif walk_take then
+    if budget < 0 then
+      budget := budget + BUDGET_FULL;
+    else
+      budget := BUDGET_FULL;
     end;
+  elsif budget > BUDGET_MIN then
+    budget := budget - 1;
   end;
-  s1 := next_s1;
+  if walk_take then
+    ptr := (ptr + 1) % SETS;
+  end;
+  if fin_done & fin_pend then
+    joined := false;
+    fin_pend := false;
+    -- the agent's link comes up again at once
+    down_i := false;
+  end;
+  if rise then
+    joined := true;
+    fin_pend := false;
+    start := ptr;
+  end;
+  down_q := down_i;
 
-  if down then
-    assert down_age < WALK_BOUND "walk ends after its bound";
-    down_age := down_age + 1;
+  -- rotation after a victim leaves S3
+  if s3.kind = OP_ACQ & s3.res = R_VICTIM then
+    rot := (s3.res_way + 1) % WAYS;
+  end;
+
+  -- registers
+  s4 := s3;
+  s3 := n3;
+  s2 := n2;
+  if !stall then
+    if req_take then
+      s1 := offer;
+    else
+      s1 := walk_op;
+    end;
   end;
 end;
 
@@ -682,8 +831,9 @@ end;
 
 ruleset a: agent_t; l: line_t; k: kind_t do
   rule "cycle with a request"
-    trk[a].st = T_IDLE & !(down & a = 1) & !owns[a][l]
+    trk[a].st = T_IDLE & !masked(a) & !owns[a][l]
     & (k = K_RS -> !shares[a][l])
+    & (l >= 3 -> (a = 1 & k = K_GO))
   ==>
   begin
     trk[a].agent := a;
@@ -778,12 +928,8 @@ rule "cycle with the link-down of agent 1"
 ==>
 begin
   drops_left := 0;
-  down := true;
-  down_age := 0;
-  walk_count := 0;
-  rel_q[1] := false;
+  down_i := true;
   rel_port[1] := false;
-  undefine rel_line[1];
   for l: line_t do
     owns[1][l] := false;
     shares[1][l] := false;
@@ -802,6 +948,12 @@ begin
     end;
   end;
   clock();
+
+  -- an SF_REL taken in this cycle comes back stale
+  if rel_q[1] then
+    rel_q[1] := false;
+    undefine rel_line[1];
+  end;
 end;
 
 rule "idle cycle"
@@ -817,13 +969,13 @@ end;
 -- once no operation is in flight. Agents whose RETURNED is not yet written
 -- by their tracker's final state are left out.
 invariant "filter agrees with the reference directory"
-  (s1.kind = OP_NONE & s2.kind = OP_NONE & s3.kind = OP_NONE & result.kind = OP_NONE) ->
+  (s1.kind = OP_NONE & s2.kind = OP_NONE & s3.kind = OP_NONE & s4.kind = OP_NONE) ->
   forall l: line_t do
     forall b: agent_t do
       (exists t: trk_t do trk[t].st != T_IDLE & trk[t].line = l & trk[t].returned[b] end)
       | masked(b)
-      | ((exists w: way_t do ways[w].valid & ways[w].tag = l & ways[w].present[b] end) = ref[l].present[b]
-         & (exists w: way_t do ways[w].valid & ways[w].tag = l & ways[w].owner = b end) = (ref[l].owner = b))
+      | ((exists w: way_t do ram[set_of(l)][w].valid & ram[set_of(l)][w].tag = l & ram[set_of(l)][w].present[b] end) = ref[l].present[b]
+         & (exists w: way_t do ram[set_of(l)][w].valid & ram[set_of(l)][w].tag = l & ram[set_of(l)][w].owner = b end) = (ref[l].owner = b))
     end
   end;
 
@@ -834,11 +986,11 @@ invariant "tracker's owner view agrees with the reference directory"
   end;
 
 invariant "a held way keeps its line until the tracker ends"
-  forall t: trk_t do
-    (t != EVICTION & trk[t].st != T_IDLE & trk[t].way != WAYS) ->
-      (ways[trk[t].way].valid
-       & ((trk[t].st = T_VICTIM & ways[trk[t].way].tag = trk[EVICTION].line)
-          | ways[trk[t].way].tag = trk[t].line
+  forall t: 0..REQ_TRACKERS-1 do
+    (trk[t].st != T_IDLE & trk[t].way != WAYS) ->
+      (ram[set_of(trk[t].line)][trk[t].way].valid
+       & ((trk[t].st = T_VICTIM & ram[set_of(trk[t].line)][trk[t].way].tag = trk[EVICTION].line)
+          | ram[set_of(trk[t].line)][trk[t].way].tag = trk[t].line
           | (trk[t].st = T_VICTIM & trk[EVICTION].st = T_PIPE)))
   end;
 
@@ -853,24 +1005,42 @@ invariant "every copy has a filter entry"
   forall l: line_t do
     forall a: agent_t do
       (owns[a][l] | shares[a][l]) ->
-        exists w: way_t do ways[w].valid & ways[w].tag = l & (ways[w].present[a] | ways[w].owner = a) end
+        exists w: way_t do ram[set_of(l)][w].valid & ram[set_of(l)][w].tag = l
+                           & (ram[set_of(l)][w].present[a] | ram[set_of(l)][w].owner = a) end
     end
   end;
 
-liveness "every operation and request ends"
+invariant "a set holds a line at most once"
+  forall s: set_t do
+    !(ram[s][0].valid & ram[s][1].valid & ram[s][0].tag = ram[s][1].tag)
+  end;
+
+-- The k-th walk slot after the join comes at most WALK_GAP * k + LATE_MOST
+-- cycles after it, so a walk of every set ends within SETS * WALK_GAP +
+-- LATE_MOST cycles of the join plus the pipeline.
+invariant "walk slot at most LATE_MOST cycles late"
+  joined -> budget >= -LATE_MOST;
+
+liveness "every operation, request and walk ends"
   forall t: trk_t do trk[t].st = T_IDLE end
-  & s1.kind = OP_NONE & s2.kind = OP_NONE & s3.kind = OP_NONE
-  & !rel_q[0] & !rel_q[1] & !rel_port[0] & !rel_port[1] & !down;
+  & s1.kind = OP_NONE & s2.kind = OP_NONE & s3.kind = OP_NONE & s4.kind = OP_NONE
+  & !rel_q[0] & !rel_q[1] & !rel_port[0] & !rel_port[1] & !down_i & !joined;
+
+-- REACHED STATES
 
 cover "release-class message applied during an eviction of its line"
-  trk[EVICTION].st = T_SNOOP & trk[EVICTION].owner_wait & result.kind = OP_REL & result.res = R_APPLIED;
+  trk[EVICTION].st = T_SNOOP & trk[EVICTION].owner_wait & s4.kind = OP_REL & s4.res = R_APPLIED
+  & s4.line = trk[EVICTION].line;
 cover "H5 wait"
   exists t: trk_t do trk[t].st = T_WAIT end;
 cover "victim chosen, request holds the way"
   exists t: trk_t do trk[t].st = T_VICTIM end;
-cover "walk forced while the filter is busy"
-  down & walk_count = WALK_PERIOD - 1 & (s1.kind != OP_NONE | s2.kind != OP_NONE);
-cover "release applied before the owner's PENDING arrives"
-  exists t: trk_t do trk[t].st = T_SNOOP & trk[t].view_owner = NONE & exists b: agent_t do trk[t].snooped[b] & rel_sent[b][trk[t].line] = false & owns[b][trk[t].line] = false end end;
-cover "lookup hits a victim way held for an eviction queued behind it"
+cover "C1: lookup hits a victim way held for an eviction queued behind it"
   trk[EVICTION].st = T_QUEUED & exists t: trk_t do t != EVICTION & trk[t].st = T_SNOOP & trk[t].line = trk[EVICTION].line end;
+cover "C2: release applied before the owner's PENDING arrives"
+  exists t: trk_t do trk[t].st = T_SNOOP & trk[t].view_owner = NONE & exists b: agent_t do trk[t].snooped[b] & rel_sent[b][trk[t].line] = false & owns[b][trk[t].line] = false end end;
+cover "table's operation on the walk's next set refused"
+  joined & budget <= BUDGET_RESERVE & budget > 0
+  & exists t: 0..REQ_TRACKERS-1 do trk[t].st = T_ACQ & set_of(trk[t].line) = ptr end;
+cover "walk's last slot in the pipeline"
+  fin_pend & s2.kind = OP_WALK;

@@ -129,8 +129,7 @@ module ckb_hn_sf
   assign walk_set_busy = (s1_valid_q && (s1_q.set == walk_set)) ||
       (s2_valid_q && (s2_q.set == walk_set)) || (s3_valid_q && (s3_q.set == walk_set));
 
-  // An offer that is not taken may be replaced by another in the next cycle, which is how the
-  // table puts a release-class message ahead of a held lookup. So no hold rule applies here.
+  // No hold rule applies to an offer here. The table keeps an offer until it is taken.
   assign req_ready_o = init_done && !s1_stall && !walk_force && !req_set_busy;
   assign req_take = req_valid_i && req_ready_o;
   assign walk_take = walk_want && !s1_stall && !walk_set_busy && !req_take;
