@@ -613,3 +613,108 @@ Formal proofs
      - An entry that will be dropped takes no merge candidate, and the intake holds the tail only
        while the tail can still take the merge.
      - ``make formal`` (``p_commit_bound``, 30 cycles), ``make unit-wr``
+
+Home node review
+----------------
+
+The home node's plan was reviewed before its design work by a reviewer who had only the
+requirements, the bridge's fabric protocol and the plan, and who worked concrete cases through it.
+Each fault below was shown with a failing case and the plan was changed. The home node's tests
+are named by module and test (``test_hn_*``), and its two Murphi models are run by ``make model``
+(``hn_msg``, ``hn_pipe``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - HN1. The set is full and line V, owned by the bridge, is chosen as victim and snooped
+       (PENDING). The bridge's write-line for V is applied, clears the owner and frees the way, a
+       CPU's read-shared of line Z takes it, and the eviction then hands the same way to its own
+       requester, writing line Y over Z. A later get-ownership of Z snoops nobody.
+     - high
+     - The victim's way stays valid and reserved until the eviction hands it over. A way that a
+       request holds is freed only by that request, and a release-class message clears the owner
+       but never frees the way.
+     - ``test_hn_review`` hn1_release_during_eviction, ``make unit-hn_sf`` (hn1),
+       ``make unit-hn_trk``, both models
+   * - HN2. A CPU's read-shared is served and its data waits for DAT out credits. The bridge's
+       get-ownership snoops the CPU first, the CPU holds nothing yet and answers, the home grants,
+       and the old data then arrives and is cached, so the CPU reads a stale flag for ever. With
+       read-unique there are two owners.
+     - high
+     - Agent rules A1 to A4 in the specification. The message model lets snoops overtake data and
+       grants.
+     - ``test_hn_review`` hn2_snoop_overtakes_data, ``make model`` (hn_msg)
+   * - HN3. Two bridges stream writes and keep a filter lookup waiting every cycle while a CPU agent
+       resets. Its walk, below traffic in priority, never gets a slot, and its link stays down.
+     - medium
+     - The walk takes idle slots and is forced at least once in 8 cycles on average, a late slot
+       paid back by a shorter gap, so it ends within 8,240 cycles.
+     - ``test_hn_sys_perf`` link_down_under_load, ``test_hn_review`` c3_walk_bound_under_stream,
+       ``make unit-hn_sf`` (walk, walkbank)
+   * - HN4. A CPU holding a lock writes back a line and unlocks while every write entry is busy. The
+       unlock waits behind the write-line, the next waiter misses the 8-cycle hand-off, and the
+       CPU's relock, which overtakes its unlock, is refused as a double lock.
+     - medium
+     - Unlocks go straight to the lock unit in order with the agent's lock messages, not behind its
+       write-lines. A lock from the holder queues behind its own node.
+     - ``test_hn_lock`` hn4_relock_with_write_entries_busy
+   * - HN5. Ordered write-lines D then F of one domain are sent to memory on one write ID. Memory
+       answers D with an error after F was issued, so F becomes visible and D never does.
+     - medium
+     - A memory write error is fatal to the home: memory writes stop, every write-line not yet
+       written is answered with error status and every link is taken down. The specification
+       states that writes issued after the failed one may be visible.
+     - ``test_hn_sys_review`` memory_write_error_behind_ordered_writes
+
+Home node protocol models
+-------------------------
+
+The message model (``hn_msg``) has the home with a one-set, one-way filter, two CPU agents and one
+bridge-like agent on two lines and one lock, one link-down, snoops that overtake data and grants,
+and release-class messages that meet evictions. The cycle model (``hn_pipe``) follows the snoop
+filter's five stages cycle by cycle with the table's held ways and owner view, the eviction
+tracker's hand-over and the walk with its budget. Each model's header lists what it leaves out. The
+last runs explored 2,077,993 and 6,203,764 states with no error, in 138 s and 190 s on two threads.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Finding
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - C1. The set is full, a request of line V is admitted but not yet decided (or waits under H5)
+       and holds no way, and another line's request picks V's way as victim. The plan said a victim
+       is chosen only among lines with no transaction in progress, which the filter cannot see.
+     - medium
+     - The specification now chooses the victim among ways no request holds. The eviction of V runs
+       after the request of V already admitted and snoops the holders it leaves.
+     - ``test_hn_review`` c1_victim_with_request_in_h5, c1_victim_with_request_not_decided,
+       ``make unit-hn_sf`` (victimline)
+   * - C2. A read-shared snoops owner 0, agent 0's release is applied first, and agent 0 then
+       answers PENDING as A4 requires. A tracker that cleared its owner view only while it already
+       waited would wait for a release that has happened.
+     - high
+     - Every applied release-class message clears that agent from the owner view of the line's
+       active tracker, waiting or not, so the later PENDING ends the snoop at once.
+     - ``test_hn_review`` c2_release_crosses_snoop, ``make unit-hn_trk``
+   * - C3. A forced walk slot can be held by the set hold for up to three cycles, so with a stream
+       on the walk's bank each set could take 11 cycles and the walk about 11,270.
+     - medium
+     - The walk keeps a budget and pays back a late slot with a shorter gap, and from a budget of 4
+       the table's operations on the walk's next set are refused.
+     - ``test_hn_review`` c3_walk_bound_under_stream, ``make unit-hn_sf`` (walkbank)
+   * - The open points of the first model run, decided in the specification: a snooped sharer is
+       removed on either answer, a request of an agent whose link went down collects its snoops and
+       records nobody, an H11 refusal is set when the error is decided, write entries hold no way,
+       and a release-class message decided after its agent's link went down is stale.
+     - 
+     - Stated in the home node specification (Acquire-class requests, Release-class messages,
+       Links).
+     - ``make model``, ``make unit-hn_trk``
