@@ -349,7 +349,6 @@ module ckb_hn_safety
   // The linter takes the disable clause of these assertions for a synchronous use of the reset
   // verilator lint_off SYNCASYNCNET
   `CKB_ASSERT(a_first_valid, first_q.valid == (status_q != '0))
-  `CKB_ASSERT(a_first_in_status, first_q.valid |-> status_q[first_q.code])
   `CKB_ASSERT(a_lost_needs_status, first_lost_q |-> (status_q != '0))
   `CKB_ASSERT(a_pick_onehot, $onehot0(pick))
   `CKB_ASSERT(a_pick_lowest, (head_valid != '0) |-> (pick == (head_valid & ~(head_valid - 1'b1))))

@@ -154,7 +154,8 @@
   (CKB_HN_CONTAIN_CODES | CKB_HN_FAULT_BIT(CKB_HN_FC_EGR_PAR))
 
 /* Classes that take every link down until reset */
-#define CKB_HN_STOP_CODES            CKB_HN_FAULT_BIT(CKB_HN_FC_MEM_BRESP)
+#define CKB_HN_STOP_CODES \
+  (CKB_HN_FAULT_BIT(CKB_HN_FC_MEM_BRESP) | CKB_HN_FAULT_BIT(CKB_HN_FC_MEM_BCTL_PAR))
 
 /* Injection points for INJ_CTRL */
 #define CKB_HN_INJ_REQ               0u
