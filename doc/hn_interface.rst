@@ -195,7 +195,8 @@ Directory state
 
 Each filter entry holds a line's tag, a presence bit per agent and an owner (valid bit and agent). A
 line is uncached (no entry), shared (presence bits, no owner) or owned (an owner, no presence bits).
-The filter is inclusive: every copy held by an agent has an entry. A read-once reader is never
+The filter is inclusive: every copy held by an agent has an entry. A line's set is the low 10 bits
+of its line address (address bits 15:6), and its bank the low two bits of the set. A read-once reader is never
 recorded. An entry whose line is neither owned nor shared is freed, unless a transaction of that line
 is in progress, in which case that transaction frees it when it ends.
 
@@ -265,7 +266,8 @@ Release-class messages
 
 Release-class messages of one agent are applied in arrival order, never wait behind acquire-class
 work (H4), and pass the per-line serialization. A write-line is applied only once both of its data
-beats have arrived on its agent's DAT in, paired with write-lines in arrival order. Applying one
+beats have arrived on its agent's DAT in, paired with write-lines in arrival order. The two beats
+of one write-line may arrive in either order, and each is placed by its ``beat`` bit. Applying one
 takes a write entry, so a write-line waits while every write entry is busy, and the agent's later
 release-class messages wait behind it.
 
@@ -274,8 +276,9 @@ release-class messages wait behind it.
   the cycle it is applied, and every read that is decided after that returns its bytes.
 - A write-line from an agent that is not the owner is stale: it is not written, is counted and is
   acknowledged with error status (H4).
-- A write-line whose data or data header arrived with a parity error is not written, ends the owner's
-  ownership as an applied one would, and is acknowledged with error status (H10).
+- A write-line whose data arrived with a parity error is not written, ends the owner's ownership as
+  an applied one would, and is acknowledged with error status (H10). A parity error in a DAT in
+  header takes the agent's link down instead (see Errors), because the beat cannot be paired.
 - An ordered write-line (``ordered`` set) from an agent that has a refusal for its domain is not
   written, ends ownership as an applied one would, and is acknowledged with error status (H11). The
   home keeps one refusal per agent and domain. Every ordered write-line that is to be acknowledged

@@ -1,6 +1,7 @@
 # Top-level tests of the home node. Needs tools/cocotb.mk.
 
-HN_MODULES := $(sort $(basename $(notdir $(wildcard dv/tests/test_hn_*.py))))
+# The system tests of the bridge and home together have their own harness and make file.
+HN_MODULES := $(filter-out test_hn_sys_%,$(sort $(basename $(notdir $(wildcard dv/tests/test_hn_*.py)))))
 HN_FILES ?= rtl/ckb_hn.f rtl/macro_models.f
 HN_HARNESS := dv/tb/tb_hn.sv
 HN_OUT ?= build/test/hn_$(COCOTB_SIM)
