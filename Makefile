@@ -13,7 +13,7 @@ include syn/equiv.mk
 include tools/gates.mk
 include dv/gates.mk
 include syn/hn.mk
-HN_FILES := rtl/ckb_hn.f rtl/macro_models.f
+HN_FILES := dv/tb/hn_sim.f
 include dv/tests/hn.mk
 
 BUILD := build

@@ -621,3 +621,61 @@ Not covered
   is not flagged. The merge tests run on the one-port variant only.
 - Layout, the equivalence check and gate-level simulation run outside CI. The README says what was
   run and on which state of the RTL.
+
+Home node
+---------
+
+The home node is verified from its specification alone. The reference model
+(``dv/model/hn_home.py``) works from what it sees at the pins and keeps, for each line, every
+directory state the home could be in, so an order the specification leaves free is accepted. It
+checks the outcome table, H5 and PENDING waits, evictions with the victim choice left free,
+stale, H10 and H11 write-lines, write-ack order per agent, memory order and link-down. CPU agents
+keep the rules A1 to A4, a bridge-like agent sends ordered write-lines and answers snoops as the
+bridge's snoop table does, and the memory model answers with a set latency, random stalls on every
+channel and reads out of order. Every credit the agents grant is held back at random. The lock
+model (``dv/model/hn_lock.py``) keeps every queue order that messages of one cycle allow.
+
+Checks run every cycle or every event: single writer or many readers over the agents' real copies,
+every read returns the last write applied before it was decided, every copy is known to the home,
+every request answered once and every write-line acknowledged once, write-acks in application
+order, parity of every flit and beat the home sends, no credit overrun, lock exclusion and hand-off
+in arrival order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - What it covers
+   * - ``test_hn_traffic``
+     - random traffic of three CPUs and a bridge-like agent on few and on many lines, with
+       backpressure on every credit and on memory, and with slow memory
+   * - ``test_hn_directed``
+     - a read behind a write on its way to memory, a write-line crossing a get-ownership (PENDING),
+       stale write-lines and releases, H10 and H11, memory read errors
+   * - ``test_hn_evict``
+     - every way of a set busy, crowded sets
+   * - ``test_hn_link``
+     - bring-up after reset, the link-down of each agent alone in mid-traffic, ``AGENT_OFFLINE``,
+       reset of the home in mid-traffic, each with an access in the first cycle after
+   * - ``test_hn_perf``
+     - the get-ownership grant latency and one SNP flit per cycle
+   * - ``test_hn_lock``
+     - contention on one and on several locks, data written under a lock, stale unlock, node
+       overflow, window refusals, link-down of holder and waiter, HN4, the lock-grant targets
+   * - ``test_hn_safety``
+     - parity sweeps at every agent and memory channel, every injection point, containment of an
+       agent with the others running on, fault log and outputs
+   * - ``test_hn_regs``
+     - reset values, strobes, ``PSLVERR``, counters, offline, range and lock window, tracker caps,
+       the C header against the map
+   * - ``test_hn_review``
+     - review cases HN1 and HN2, model findings C1 to C3, the corner cases of crossing write-lines,
+       stale messages, H10 and H11, and a link-down with snoops out, lines owned and a write-line
+       half received
+   * - ``test_hn_sys_*``
+     - the one-port bridge's RTL on agent 0 with CPUs on the other links: the requirements'
+       invariants, a flush and link-downs under traffic, the write and read rates, HN3 and HN5, and
+       the eviction of a line the bridge owns behind an older write
+
+The transaction table and snoop filter have unit testbenches of their own (``make unit-hn_trk``,
+``make unit-hn_sf``) with behavioural models of their neighbours.

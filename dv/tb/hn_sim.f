@@ -1,0 +1,2 @@
+-f rtl/ckb_hn.f
+-f rtl/macro_models.f

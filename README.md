@@ -10,6 +10,10 @@ This is release 1.0. The version field of the `ID` register reads 0x10 (major 1,
 register header `sw/include/ckb_iob_regs.h` carries the same number. The figures below are from
 this release, and the known issues at the end are those open at release.
 
+The repository also holds the directory home node that sits on the other side of the fabric
+(`ckb_hn`, described under Home node below). It is usable alone and shares only the common cells
+and the fabric message package with the bridge.
+
 ```
  AXI4 AW W B AR R        +-----------+  lines   +---------------------+
  with byte parity  ----->| front end |--------->| ordering tracker    |
@@ -59,10 +63,12 @@ make lint test elab mutants coverage formal
 This is the command CI runs (`.ci/run`, which installs the Python packages of
 `dv/requirements.txt` first).
 
-- `make lint` runs Verilator -Wall and slang on both variants.
-- `make test` runs the unit testbenches, the Python model tests, the register header test and the
-  cocotb top-level tests of both variants, on the simulator and again on Verilator.
-- `make elab` checks the elaborated design of both variants for latches, loops and bad drivers.
+- `make lint` runs Verilator -Wall and slang on both variants and on the home node.
+- `make test` runs the unit testbenches, the Python model tests, the register header tests and the
+  cocotb top-level tests of both variants and of the home node, on the simulator and again on
+  Verilator.
+- `make elab` checks the elaborated design of both variants and of the home node for latches,
+  loops and bad drivers.
 - `make mutants` runs the deliberate test bugs of `dv/mutants/table.tsv` against the tests named
   there.
 - `make coverage` measures line and branch coverage of the RTL on Verilator, per unit and per
@@ -241,3 +247,102 @@ and every assertion named runs in every simulation.
 | FIFO | `mem_q[rd_ptr_q]` | `a_pointers_in_range` |
 | reorder-buffer output | `s2_row_q[flip_bit_i]` | read only when the bit is below the row width |
 | read engine | beat info and row by `read_port`, one-port build | index tied to 0; `a_read_port_in_range` |
+
+## Home node
+
+The home node `ckb_hn` is the directory home for one range of coherent memory. It serves up to 16
+agents (four by default) over the links that the bridge's fabric port speaks, keeps the home copy
+in memory behind an AXI4 master port, records every cached copy in an inclusive snoop filter,
+serializes the transactions of each line, and runs hardware-queued locks. Its interface, messages,
+registers and the rules it keeps toward agents are specified in `doc/hn_interface.rst`, its units
+and pipelines in `doc/hn_design.rst`, and its review and model findings in `doc/design_review.rst`.
+Its register header is `sw/include/ckb_hn_regs.h`. The ID register reads magic 0xCB20 and version
+0x01.
+
+```
+ agent links           +-------------+ acquire +-----+  +-----------------+   +-----------------+
+ REQ DAT SRSP -------->| agent ports |-------->| arb |->| transaction     |<->| snoop filter    |
+ SNP RSP DAT <---------| credits,    | release |     |  | table: trackers,|   | 4 banks of 1RW  |
+ link req/ack          | queues,     |-------->|     |  | write entries,  |   | RAM, 5 stages,  |
+                       | parity      | lock    |     |  | CAM, chains     |   | walk            |
+                       +------+------+-------->+--+--+  +---+--------+----+   +-----------------+
+                              ^  write data       |         | reads  | writes
+                              |  +----------------+--+   +--v--------v----+
+                              +--| lock unit         |   | memory port    |<--> AXI4 master
+                                 +-------------------+   | buffers        |
+ APB --> registers        safety unit (fault log, containment, timeouts, injection)
+```
+
+### Features
+
+- Agent links that mirror the bridge's fabric port wire for wire: two REQ credit classes, DAT in,
+  snoop responses on their own credits, SNP, RSP and DAT out under the agent's credits, byte parity
+  checked at every ingress and generated at every egress, and the four-phase link handshake.
+- Read-once, read-shared, read-unique, get-ownership, write-line and release, with the outcome of
+  every request in every directory state, owner waits (H5), PENDING and RETURNED handling, and the
+  rules H1 to H11 kept toward every agent. Agents keep the rules A1 to A4.
+- 32 request trackers, 4 eviction trackers and 32 write entries behind one line CAM, with per-line
+  chains in admission order and one snoop flit per cycle.
+- A snoop filter of 1,024 sets of 8 ways in four single-port RAM banks, one operation per cycle with
+  a same-set hold and a release-class bypass, victim choice among the ways no request holds, and
+  eviction by back-invalidation.
+- Memory reads that wait for the earlier writes of their line, writes in application order on one
+  write ID, write-acks in application order per agent, and data parity carried from pins to pins.
+- Link-down of one agent (H8) with a walk that clears it from every entry in at most 8,240 cycles
+  under full traffic, per-agent containment of untrusted agents, and a fatal stop on a memory write
+  error.
+- Hardware-queued locks, four nodes per agent, granted in arrival order, with unlocks that never wait
+  behind write-lines.
+- Fault log, fault outputs and one-shot error injection at every channel and RAM read, as on the
+  bridge, and an APB4 register file with counters.
+
+### Measured results
+
+| Figure | Target | Measured | Source |
+|---|---|---|---|
+| Get-ownership needing no snoop: REQ pins to grant on the RSP pins | 12 cycles | 11 cycles, 16 of 16 | `make test` (`test_hn_perf`) |
+| Get-ownership invalidating every other agent: SNP flits | one per cycle | one per cycle | `make test` (`test_hn_perf`) |
+| Lock-grant after a lock flit with no holder / after the holder's unlock flit, also with every write entry busy | 8 cycles | 7 / 7 / 7 | `make test` (`test_hn_lock`) |
+| Single-bit parity fault at the pins of every agent and memory channel, and at every injection point, to the fault pins | 16 cycles | 5 to 8 | `make test` (`test_hn_safety`) |
+| Agent link-down to its acknowledge raised again, filter idle / other agents streaming on the walk's bank | 8,240 cycles plus drain | 1,032 / 8,155 | `make test` (`test_hn_review`) |
+| First acknowledge after reset | after the reset walk, within 1,040 cycles | 1,031 cycles | `make test` (`test_hn_link`) |
+| Setup slack at 575 MHz, slow corner, wires by fan-out / expected after layout | 0 ps | +33.6 / +237.0 ps | `make synth-hn` |
+| Cells, registers, RAM macros and area after synthesis | | 236,675 cells, 50,993 registers, 44 macros, 56,600 um2 | `make synth-hn` |
+| Mutants of the transaction table and snoop filter (deliberate test bugs), 11 rows | all killed or waived | 9 killed, 2 waived | `make mutants` |
+| Message model / cycle model, states explored | no error, no deadlock | 2,077,993 / 6,203,764 | `make model` |
+
+### Known issues
+
+- The lock unit, scheduler, agent port, memory port, safety unit and registers have their mutant
+  rows drawn (M52 to M70) but not yet run, so their shares are not in `make mutants`.
+- Line and branch coverage of the home node's RTL is not measured, no SymbiYosys proof covers it,
+  and it has not been laid out or checked for equivalence. `make synth-hn` shows hold at the fast
+  corner before layout at -1.5 ps, which layout repairs on the bridge but was not run here.
+- The parity sweeps take one bit per byte of the wide flits and beats (the bit moving with the
+  byte) and every parity bit, and every bit of the narrow headers, not every bit.
+- A snoop overtaking read data that waits for DAT out credits (review case HN2, data half) was
+  not reached: the home kept the second request until the data had left, which the specification
+  allows. The grant half was reached.
+- The worst walk of the cycle model's finding C3 (a stream built to delay every forced slot) cannot
+  be built from the pins, so the bound is measured on an ordinary stream on the walk's bank. The
+  cycle model runs one set only, so its bank hold and walk bound are not exercised there.
+- The reference model has no rules for memory write errors, so the two tests that cause one check
+  fault codes, links and status directly.
+- One SNP output stage serves every agent, so an agent that returns no SNP credits holds up snoops to
+  the others. The memory port has one four-beat DAT out queue for all agents, so a beat picked for
+  an agent whose credits then run out holds up read data to the others until it leaves.
+- A release-class operation can wait at the snoop filter behind one held operation of the table's
+  two-entry queue, for at most the set hold, the walk's reserve and one forced walk slot.
+- A tracker whose set was full is retried on a retire in its set, on the end of an eviction and
+  every 16 cycles, with no fairness against new admissions. A memory read also waits for write
+  entries of its line that are admitted but not yet applied.
+- Fault events can be lost in a storm: the safety unit keeps four waiting faults per source (a lost
+  event still sets its status bit and `FAULT_FIRST` bit 30), the memory port keeps one per internal
+  source, and the transaction table and scheduler fold a repeat of a waiting fault into it, losing
+  its index.
+- A walk step that meets a snoop-filter parity error skips that set, so a down agent's bits can
+  survive there. The fault is fatal.
+- After a memory write error the writes already on their way to the pins still go out (at most one
+  AW and the W beats of the writes before it), as the specification states.
+- Each agent port holds about 7,400 registers, mostly its three inbound queues, so a 16-agent build
+  holds about 119,000 in its ports.
