@@ -693,8 +693,10 @@ last runs explored 2,077,993 and 6,203,764 states with no error, in 138 s and 19
        and holds no way, and another line's request picks V's way as victim. The plan said a victim
        is chosen only among lines with no transaction in progress, which the filter cannot see.
      - medium
-     - The specification now chooses the victim among ways no request holds. The eviction of V runs
-       after the request of V already admitted and snoops the holders it leaves.
+     - The specification now chooses the victim among ways no request holds, and a request waiting
+       under H5 holds its way. The eviction of V runs after a request of V admitted but not yet
+       decided, and snoops the holders it leaves. The H5 hold was added after the system test
+       found a set whose requests all waited under H5 and whose victim then waited behind them.
      - ``test_hn_review`` c1_victim_with_request_in_h5, c1_victim_with_request_not_decided,
        ``make unit-hn_sf`` (victimline)
    * - C2. A read-shared snoops owner 0, agent 0's release is applied first, and agent 0 then

@@ -239,7 +239,7 @@ so 1,024 walk slots take at most 1,024 times 8 cycles and a few more.
 
 - hit, and the request needs no snoop and no wait: the final state is written, ``SFR_DONE``, way held;
 - hit, and holders to snoop: ``SFR_SNOOP`` with the holders, nothing written, way held;
-- hit, *a* is the owner and the request is not a read-once: ``SFR_WAIT``, nothing written;
+- hit, *a* is the owner and the request is not a read-once: ``SFR_WAIT``, nothing written, way held;
 - miss, read-once: ``SFR_DONE``, no way;
 - miss, a free way: the way is written with *L* and the final state, ``SFR_DONE``, way held;
 - miss, no free way, an idle way: ``SFR_VICTIM`` with that way's line and holders, way held;

@@ -249,7 +249,8 @@ Waits:
 A request that must record *a* on a line with no entry takes a free way of the line's set. A way is
 free when it holds no line, or holds a line that no agent holds any more and that no request holds.
 If no way is free, a victim is chosen among the ways that no request holds. A request holds a way
-from the moment the snoop filter gives it one (a hit, an allocation or a victim) until it ends. An
+from the moment the snoop filter gives it one (a hit, also one that waits under H5, an allocation or
+a victim) until it ends. An
 eviction tracker then takes the victim line, which from then on counts as a transaction of that line
 and runs after any request of that line already admitted. It reads the victim's holders as they
 stand once it runs, snoops every one of them, waits for every PENDING owner's release-class message,
@@ -451,8 +452,7 @@ Where requests meet
      - the request waits until both have arrived, in either order
    * - a read and a write-line of one line whose memory write is not yet answered
      - the read's memory read waits for the write's response and returns its bytes
-   * - a request of line V not yet decided, or waiting under H5, and the choice of V as a victim for
-       another request
+   * - a request of line V not yet decided and the choice of V as a victim for another request
      - the eviction of V runs after the request of V, and snoops the holders that request left
    * - a release-class message and an eviction of its line
      - the message clears the owner, the way stays reserved for the eviction's requester (review

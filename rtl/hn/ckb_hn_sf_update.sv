@@ -148,6 +148,7 @@ module ckb_hn_sf_update
         if (hit_i) begin
           if (wait_need) begin
             res = SFR_WAIT;
+            way_valid = 1'b1;
           end else if (snoop_need) begin
             res = SFR_SNOOP;
             way_valid = 1'b1;

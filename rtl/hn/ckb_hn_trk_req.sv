@@ -509,6 +509,7 @@ module ckb_hn_trk_req
                   rt_d[t] = RT_SNOOP;
                 end
                 SFR_WAIT: begin
+                  r_hold_d[t] = sf_rsp_i.way_valid;
                   rt_d[t] = r_down[t] ? RT_DONE : RT_OWN_WAIT;
                 end
                 SFR_VICTIM: begin

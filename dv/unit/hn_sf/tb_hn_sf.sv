@@ -306,6 +306,7 @@ module tb_hn_sf #(
           if ((q.kind == KIND_GET_OWN) || (q.kind == KIND_RD_UNIQUE)) snp |= exp_pres & ~me;
           if ((q.kind != KIND_RD_ONCE) && exp_ov && (exp_own == q.agent)) begin
             exp_res = SFR_WAIT;
+            exp_way_valid = 1'b1;
           end else if (snp != '0) begin
             exp_res = SFR_SNOOP;
             exp_way_valid = 1'b1;
@@ -720,6 +721,7 @@ module tb_hn_sf #(
               trk[t].due = now + $urandom_range(1, snoop_max);
             end
             SFR_WAIT: begin
+              hold_way(t, set_of(o.req.laddr), r.way);
               trk[t].st = TOwnRel;
               queue_owner_rel(t, int'(o.req.agent), o.req.laddr);
             end
@@ -1285,10 +1287,10 @@ module tb_hn_sf #(
     release_hold(4);
     acq(5, 1, KIND_GET_OWN, l0, o);
     expect_res("get-ownership from the owner", o, SFR_WAIT);
-    if (o.way_valid) fail("SFR_WAIT holds a way");
+    if (!o.way_valid) fail("SFR_WAIT holds no way");
     rel(1, l0, o);
     expect_res("owner's release", o, SFR_APPLIED);
-    if (!o.freed) fail("release of an idle owned line did not free it");
+    if (o.freed) fail("the owner's release freed the way its waiting request holds");
     acq(5, 1, KIND_GET_OWN, l0, o);
     expect_res("get-ownership again", o, SFR_DONE);
     release_hold(5);

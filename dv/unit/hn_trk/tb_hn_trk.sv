@@ -818,6 +818,7 @@ module tb_hn_trk;
           end
           if ((op.kind != KIND_RD_ONCE) && ov && (dir_o[set][way] == agent) && !m[agent]) begin
             r.res = SFR_WAIT;
+            r.way_valid = 1'b1;
           end else if (holders != '0) begin
             r.res = SFR_SNOOP;
             r.way_valid = 1'b1;
