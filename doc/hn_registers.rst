@@ -144,7 +144,7 @@ and the bits of agents that the instance does not have are reserved.
    * - 0x100 + 4 *a*
      - ``TRK_CAP`` of agent *a*
      - RW
-     - 0x0000_0018
+     - 0x0000_0020
      - [5:0] request trackers that agent *a* may hold, 0 to 32
 
 Offsets 0x02C, 0x044 to 0x04C, 0x064 to 0x0FC and everything from 0x100 + 4 *N* up are unmapped.
@@ -192,7 +192,9 @@ Each configuration register is read by the units in the cycle after its write.
 - The prescaler ticks once every ``TICK_DIV`` cycles, and a value of 0 or 1 ticks every cycle. A new
   value takes effect after the next tick.
 - ``TRK_CAP`` limits the request trackers that one agent holds, answered or not. A written value
-  above 32 is stored as 32, and 0 stops the agent's acquire requests. Lowering a cap below the
+  above 32 is stored as 32, and 0 stops the agent's acquire requests. Out of reset one agent may
+  hold every tracker, because a read-once lives about 61 cycles from its flit to its last beat and
+  a full-rate read stream of one agent needs about 30 trackers. Lower caps share the trackers out. Lowering a cap below the
   trackers an agent holds takes none of them back, and its next request waits until it holds fewer
   than the new cap.
 - Setting an ``AGENT_OFFLINE`` bit takes that agent's link down as the home's own drop does, and

@@ -19,7 +19,7 @@ RESET = {
     "TICK_DIV": 0x100, "FAULT_STATUS": 0, "FAULT_PROMOTE": 0, "FAULT_IRQ_EN": 0xFFFF_FFFF, "FAULT_FIRST": 0,
     "INJ_CTRL": 0, "STALE_COUNT": 0, "EVICT_COUNT": 0, "REFUSE_COUNT": 0, "LOCK_GRANT_COUNT": 0, "LOCK_ERR_COUNT": 0,
 }
-TRK_CAP_RESET = 0x18
+TRK_CAP_RESET = 0x20
 READ_ONLY = ("ID", "STATUS", "LINK_STATUS", "FAULT_FIRST")
 # Writable bits of each RW register with four agents
 RW_MASK = {"RANGE_BASE": 0x0FFF_FFFF, "RANGE_LIMIT": 0x0FFF_FFFF, "LOCK_BASE": 0x0FFF_FFFF,
@@ -152,7 +152,7 @@ async def read_write_and_strobes(dut):
         wrong.append(f"RANGE_BASE after a write of lane 3: {got:#010x}, expected 0x0fbc00f1")
     await env.set_reg("RANGE_BASE", 0)
     # TRK_CAP held at 32
-    for value, expected in ((5, 5), (32, 32), (33, 32), (0x3F, 32), (0xFFFF_FFFF, 32), (TRK_CAP_RESET, 24)):
+    for value, expected in ((5, 5), (32, 32), (33, 32), (0x3F, 32), (0xFFFF_FFFF, 32), (TRK_CAP_RESET, 32)):
         await env.write(TRK_CAP_BASE + 4 * 3, value)
         got = await env.read(TRK_CAP_BASE + 4 * 3)
         if got != expected:
@@ -361,7 +361,7 @@ async def tracker_cap(dut):
             break
         await env.step()
     assert not cpu1.outstanding and not cpu2.outstanding, "reads under a tracker cap never finished"
-    dut._log.info("most memory reads open at once: agent 1 (cap 2) %d, agent 2 (cap 24) %d", peak[1], peak[2])
+    dut._log.info("most memory reads open at once: agent 1 (cap 2) %d, agent 2 (cap 32) %d", peak[1], peak[2])
     assert peak[1] == 2, f"agent 1 with TRK_CAP 2 had {peak[1]} memory reads open at once"
     assert peak[2] > 2, f"agent 2 was limited too ({peak[2]} reads at once)"
     # Cap of zero

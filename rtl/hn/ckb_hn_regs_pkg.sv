@@ -59,7 +59,7 @@ package ckb_hn_regs_pkg;
   localparam int unsigned HnCountW = 32;
 
   // RESET VALUES NOT GIVEN BY CKB_HN_PKG
-  localparam logic [HnTrkCapW-1:0] HnTrkCapReset = 6'd24;
+  localparam logic [HnTrkCapW-1:0] HnTrkCapReset = 6'd32;
   localparam logic [HnTrkCapW-1:0] HnTrkCapMax = 6'd32;  // larger writes store this
   localparam logic [31:0] HnFaultPromoteReset = 32'h0000_0000;
   localparam logic [31:0] HnFaultIrqEnReset = 32'hFFFF_FFFF;

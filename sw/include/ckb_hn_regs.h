@@ -77,7 +77,7 @@
 
 /* TRK_CAP */
 #define CKB_HN_TRK_CAP_MASK          0x0000003Fu
-#define CKB_HN_TRK_CAP_RESET         24u
+#define CKB_HN_TRK_CAP_RESET         32u
 #define CKB_HN_TRK_CAP_MAX           32u
 
 /* Counters, 32 bits, saturating, cleared by any write */
