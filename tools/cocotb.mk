@@ -29,7 +29,7 @@ cocotb_env = COCOTB_TOPLEVEL=$(1) COCOTB_TEST_MODULES=$(2) \
 # POPPY
 # Random start state makes the design's own state two-state, so unknowns inside it are not seen.
 cocotb_poppy_init = $(if $(filter 1,$(COCOTB_RANDOM_INIT)),--two-state=random:$(COCOTB_SEED) \
-  --two-state-module $(1))
+  $(addprefix --two-state-module ,$(1)))
 
 # FILELISTS may name several file lists.
 # $(call cocotb_poppy,TOP,FILELISTS,HARNESS,DUT)
