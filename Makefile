@@ -15,6 +15,7 @@ include dv/gates.mk
 include syn/hn.mk
 HN_FILES := dv/tb/hn_sim.f
 include dv/tests/hn.mk
+include dv/tests/hn_sys.mk
 
 BUILD := build
 VARIANTS := x1 x4
@@ -75,6 +76,8 @@ test:
 	@python3 dv/scripts/summary.py $(BUILD)/test $(addprefix unit_,$(UNITS)) python_models \
 	  register_header hn_register_header $(addprefix top_hn_,$(patsubst test_hn_%,%,$(HN_MODULES))) \
 	  $(addprefix verilator/top_hn_,$(patsubst test_hn_%,%,$(HN_MODULES))) \
+	  $(addprefix top_hn_sys_,$(patsubst test_hn_sys_%,%,$(HN_SYS_MODULES))) \
+	  $(addprefix verilator/top_hn_sys_,$(patsubst test_hn_sys_%,%,$(HN_SYS_MODULES))) \
 	  $(addprefix top_x1_,$(patsubst test_x1_%,%,$(X1_MODULES))) \
 	  $(addprefix top_x4_,$(patsubst test_x4_%,%,$(X4_MODULES))) \
 	  $(addprefix verilator/top_x1_,$(patsubst test_x1_%,%,$(X1_MODULES))) \
@@ -123,7 +126,7 @@ compile-x4:
 
 # MUTANTS
 # A home-node unit joins once its own tests pass.
-MUTANT_UNITS ?= fe wr rd fab safety regs ctrl port_arb hn_trk hn_sf
+MUTANT_UNITS ?= fe wr rd fab safety regs ctrl port_arb hn_trk hn_sf hn_arb hn_mem hn_regs
 mutants:
 	dv/mutants/run.sh $(MUTANT_UNITS)
 
@@ -152,13 +155,13 @@ test-sw-hn:
 	  echo "PASS hn_register_header" > $(BUILD)/test/hn_register_header.result || \
 	  { tail -30 $(BUILD)/test/sw_hn.log; echo "FAIL hn_register_header" > $(BUILD)/test/hn_register_header.result; }
 
-test-top: test-top-x1 test-top-x4 test-top-hn
+test-top: test-top-x1 test-top-x4 test-top-hn test-top-hn-sys
 
 # The same top-level tests on Verilator, with results kept apart
 test-top-verilator:
 	@$(MAKE) --no-print-directory -k test-top COCOTB_SIM=verilator \
 	  X1_RESULTS=$(BUILD)/test/verilator X4_RESULTS=$(BUILD)/test/verilator \
-	  HN_RESULTS=$(BUILD)/test/verilator
+	  HN_RESULTS=$(BUILD)/test/verilator HN_SYS_RESULTS=$(BUILD)/test/verilator
 
 # FORMAL
 # Proofs of the write engine at four trackers; any task that does not pass fails the target.
