@@ -126,7 +126,8 @@ compile-x4:
 
 # MUTANTS
 # A home-node unit joins once its own tests pass.
-MUTANT_UNITS ?= fe wr rd fab safety regs ctrl port_arb hn_trk hn_sf hn_arb hn_mem hn_regs
+MUTANT_UNITS ?= fe wr rd fab safety regs ctrl port_arb hn_trk hn_sf hn_arb hn_mem hn_regs hn_port \
+  hn_safety
 mutants:
 	dv/mutants/run.sh $(MUTANT_UNITS)
 

@@ -312,15 +312,13 @@ Its register header is `sw/include/ckb_hn_regs.h`. The ID register reads magic 0
 | Full-line reads, the same set-up: R channel | 0.90 of 32 B/cycle | 1.000 | `make test` (`test_hn_sys_perf`) |
 | Link-down of an idle agent to its acknowledge raised again, the other three agents streaming through the bridge and CPUs (review case HN3) | 8,240 cycles | 7,964 | `make test` (`test_hn_sys_perf`) |
 | Flush of the bridge under traffic with CPUs on the same lines, to the safe state | 4,000 cycles | 571 | `make test` (`test_hn_sys_links`) |
-| Mutants (deliberate test bugs) of the transaction table, snoop filter, scheduler, memory port and registers, 20 rows | all killed, at most 2 waived | 18 killed, 2 waived | `make mutants` |
+| Mutants (deliberate test bugs) of the transaction table, snoop filter, scheduler, agent port, memory port, safety unit and registers, 27 rows | all killed, at most 2 waived | 25 killed, 2 waived | `make mutants` |
 | Message model / cycle model, states explored | no error, no deadlock | 2,077,993 / 6,203,764 | `make model` |
 
 ### Known issues
 
-- The mutant shares of the agent port, lock unit and safety unit are not in `make mutants`: M52 and
-  M54 (the port's fault register and its default), M64 (the lock unit's link-down done out of
-  reset) and M66 (the safety unit's fault code out of reset) survived their tests, and no test or
-  equivalence proof has been added for them yet.
+- The lock unit's mutant share is not in `make mutants`: M64 (its link-down done out of reset)
+  survived the lock and link tests, and no test or equivalence proof has been added for it yet.
 - Line and branch coverage of the home node's RTL is not measured, no SymbiYosys proof covers it,
   and it has not been laid out or checked for equivalence. `make synth-hn` shows hold at the fast
   corner before layout at -1.5 ps, which layout repairs on the bridge but was not run here.
