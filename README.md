@@ -324,9 +324,10 @@ Its register header is `sw/include/ckb_hn_regs.h`. The ID register reads magic 0
   corner before layout at -1.5 ps, which layout repairs on the bridge but was not run here.
 - The parity sweeps take one bit per byte of the wide flits and beats (the bit moving with the
   byte) and every parity bit, and every bit of the narrow headers, not every bit.
-- A snoop overtaking read data that waits for DAT out credits (review case HN2, data half) was
-  not reached: the home kept the second request until the data had left, which the specification
-  allows. The grant half was reached.
+- A snoop never overtakes read data at the home's pins, because a read's tracker ends only once its
+  data has left, so the data half of review case HN2 cannot be reached from the pins and rule A1 is
+  exercised there only by link latency the testbench does not model. The grant half, a snoop
+  overtaking a grant that waits for an RSP credit, is reached (`test_hn_review`).
 - The worst walk of the cycle model's finding C3 (a stream built to delay every forced slot) cannot
   be built from the pins, so the bound is measured on an ordinary stream on the walk's bank. The
   cycle model runs one set only, so its bank hold and walk bound are not exercised there.
