@@ -121,7 +121,7 @@ same result, on Verilator.
 | Equivalence of the routed netlist with the synthesized netlist it was laid out from, one-port / four-port | proved | proved in 8 s / 11 s | `make equiv-routed` |
 | Synthesized and routed netlists run full-line writes, reads and snoops against the RTL's checkers, one-port / four-port | pass | pass / pass | `make gates` |
 | Control outputs known after a reset started from X, one-port / four-port | all | 17 of 17 / 32 of 32 | `make gates` |
-| Mutants (deliberate test bugs), 39 rows | 30 faults, at most 2 waived | 37 killed, 2 waived as equivalent | `make mutants` |
+| Mutants (deliberate test bugs) of the bridge, 40 rows | 30 faults, at most 2 waived | 38 killed, 2 waived as equivalent | `make mutants` |
 | Lines / branches reached, one-port RTL, 30 points excluded | 90% / 90% | 99.6% / 99.1% | `make coverage` |
 | Lines / branches reached, four-port RTL, 20 points excluded | 90% / 90% | 99.7% / 99.1% | `make coverage` |
 | RTL cover properties / cocotb cover points hit | all, or listed | 21 of 21 / 21 of 21 | `make coverage` |
