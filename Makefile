@@ -25,46 +25,35 @@ JOBS ?= $(shell nproc)
 
 include dv/coverage.mk
 
-.PHONY: all lint lint-hn test elab elab-hn model mutants formal compile-hn compile-x1 compile-x4 test-unit test-sw \
+.PHONY: all lint test elab model mutants formal compile-hn compile-x1 compile-x4 test-unit test-sw \
   test-sw-hn test-py test-top test-top-verilator clean
 
 all: lint test elab
 
-# LINT
-lint: $(addprefix lint-,$(VARIANTS)) lint-hn
+# File list and top of each design that is linted and checked
+design_files = $(if $(filter hn,$(1)),rtl/ckb_hn.f,rtl/ckb_iob_$(1).f)
+design_top = $(if $(filter hn,$(1)),ckb_hn,ckb_iob_$(1))
 
-# The home node, at its default four agents
-lint-hn:
-	@mkdir -p $(BUILD)/lint
-	verilator --lint-only -Wall lint/verilator.vlt -f rtl/ckb_hn.f -f rtl/macro_models.f \
-	  --top-module ckb_hn > $(BUILD)/lint/verilator_hn.log 2>&1 || \
-	  { cat $(BUILD)/lint/verilator_hn.log; exit 1; }
-	slang --lint-only -f rtl/ckb_hn.f -f rtl/macro_models.f --top ckb_hn \
-	  > $(BUILD)/lint/slang_hn.log 2>&1 || { cat $(BUILD)/lint/slang_hn.log; exit 1; }
-	@grep -q "Build succeeded: 0 errors, 0 warnings" $(BUILD)/lint/slang_hn.log || \
-	  { cat $(BUILD)/lint/slang_hn.log; exit 1; }
+# LINT
+# The home node is checked at its default four agents.
+lint: $(addprefix lint-,$(VARIANTS) hn)
 
 lint-%:
 	@mkdir -p $(BUILD)/lint
-	verilator --lint-only -Wall lint/verilator.vlt -f rtl/ckb_iob_$*.f -f rtl/macro_models.f \
-	  --top-module ckb_iob_$* > $(BUILD)/lint/verilator_$*.log 2>&1 || \
+	verilator --lint-only -Wall lint/verilator.vlt -f $(call design_files,$*) -f rtl/macro_models.f \
+	  --top-module $(call design_top,$*) > $(BUILD)/lint/verilator_$*.log 2>&1 || \
 	  { cat $(BUILD)/lint/verilator_$*.log; exit 1; }
-	slang --lint-only -f rtl/ckb_iob_$*.f -f rtl/macro_models.f --top ckb_iob_$* \
+	slang --lint-only -f $(call design_files,$*) -f rtl/macro_models.f --top $(call design_top,$*) \
 	  > $(BUILD)/lint/slang_$*.log 2>&1 || { cat $(BUILD)/lint/slang_$*.log; exit 1; }
 	@grep -q "Build succeeded: 0 errors, 0 warnings" $(BUILD)/lint/slang_$*.log || \
 	  { cat $(BUILD)/lint/slang_$*.log; exit 1; }
 
 # ELABORATION CHECK
-elab: $(addprefix elab-,$(VARIANTS)) elab-hn
-
-elab-hn:
-	@mkdir -p $(BUILD)/elab
-	$(call elab_check,rtl/ckb_hn.f,ckb_hn,$(BUILD)/elab/hn.log) || \
-	  { cat $(BUILD)/elab/hn.log; exit 1; }
+elab: $(addprefix elab-,$(VARIANTS) hn)
 
 elab-%:
 	@mkdir -p $(BUILD)/elab
-	$(call elab_check,rtl/ckb_iob_$*.f,ckb_iob_$*,$(BUILD)/elab/$*.log) || \
+	$(call elab_check,$(call design_files,$*),$(call design_top,$*),$(BUILD)/elab/$*.log) || \
 	  { cat $(BUILD)/elab/$*.log; exit 1; }
 
 # TESTS
