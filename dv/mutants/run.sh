@@ -5,10 +5,11 @@
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
-table=dv/mutants/table.tsv
+table=${MUTANT_TABLE:-dv/mutants/table.tsv}
 waived=dv/mutants/waived.txt
-out=build/mutants
-jobs=${MUTANT_JOBS:-$(nproc)}
+out=${MUTANT_OUT:-build/mutants}
+# Each running copy holds a build of its own, so the jobs are capped to keep the disk in bounds
+jobs=${MUTANT_JOBS:-$(( $(nproc) < 16 ? $(nproc) : 16 ))}
 units=("$@")
 mkdir -p "$out"
 rm -f "$out"/*.verdict
@@ -26,6 +27,7 @@ run_one() {
     hits=$(grep -c -F -x -e "$old" <(sed -E 's/^\s+//' "$copy/$file"))
     if [[ $hits != 1 ]]; then
       echo "$id GONE line no longer found" > "$out/$id.verdict"
+      rm -rf "$copy"
       return
     fi
     line=$(sed -E 's/^\s+//' "$copy/$file" | grep -n -F -x -e "$old" | cut -d: -f1)
@@ -49,6 +51,8 @@ PY
   esac
   if ! make -C "$copy" --no-print-directory "$build" > "$copy/build.log" 2>&1; then
     echo "$id NOBUILD mutant does not build, row to be removed" > "$out/$id.verdict"
+    tail -40 "$copy/build.log" > "$out/$id.log"
+    rm -rf "$copy"
     return
   fi
   # A hang is cut off by wall-clock time; that is reported, never counted as a kill
@@ -56,7 +60,8 @@ PY
     > "$copy/run.log" 2>&1
   if [[ $? == 124 ]]; then
     echo "$id ERROR wall-clock time-out, no kill" > "$out/$id.verdict"
-    rm -rf "$copy"/build "$copy"/rtl "$copy"/dv
+    tail -40 "$copy/run.log" > "$out/$id.log"
+    rm -rf "$copy"
     return
   fi
   local results
@@ -68,7 +73,9 @@ PY
   else
     echo "$id SURVIVED" > "$out/$id.verdict"
   fi
-  rm -rf "$copy"/build/test/x1_* "$copy"/build/test/x4_* "$copy"/build/test/hn_* "$copy"/rtl "$copy"/dv
+  # Only the results and the end of the run's log are kept
+  { printf '%s\n' "$results"; tail -40 "$copy/run.log"; } > "$out/$id.log"
+  rm -rf "$copy"
 }
 export -f run_one
 export out

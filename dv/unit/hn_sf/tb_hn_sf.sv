@@ -1488,6 +1488,16 @@ module tb_hn_sf #(
     sweep(sweep_all);
   endtask
 
+  // ERROR LIMIT
+  // A run that has gone wrong stops early, so that a broken design does not fill the disk with logs.
+  localparam int unsigned ErrorLimit = 200;
+
+  initial begin
+    wait (errors >= ErrorLimit);
+    $display("hn_sf %s: 0 passed, 1 failed (stopped at %0d errors)", test_name, errors);
+    $fatal(1, "hn_sf %s stopped at the error limit", test_name);
+  end
+
   // CYCLE WATCHDOG
   initial begin
     repeat (400000) @(posedge clk);

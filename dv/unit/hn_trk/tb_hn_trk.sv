@@ -209,6 +209,16 @@ module tb_hn_trk;
     if (errors <= 40) $display("ERROR [%0d] %s", now, msg);
   endfunction
 
+  // ERROR LIMIT
+  // A run that has gone wrong stops early, so that a broken design does not fill the disk with logs.
+  localparam int unsigned ErrorLimit = 200;
+
+  initial begin
+    wait (errors >= ErrorLimit);
+    $display("hn_trk %s: 0 passed, 1 failed (stopped at %0d errors)", test_name, errors);
+    $fatal(1, "hn_trk %s stopped at the error limit", test_name);
+  end
+
   int trace_req = -1;  // +trace=N prints the life of request N
   int trace_msg = -1;  // +mtrace=N, of release-class message N
 
