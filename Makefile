@@ -116,7 +116,7 @@ compile-x4:
 # MUTANTS
 # A home-node unit joins once its own tests pass.
 MUTANT_UNITS ?= fe wr rd fab safety regs ctrl port_arb hn_trk hn_sf hn_arb hn_mem hn_regs hn_port \
-  hn_safety
+  hn_safety hn_lock
 mutants:
 	dv/mutants/run.sh $(MUTANT_UNITS)
 

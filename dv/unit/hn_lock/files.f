@@ -1,0 +1,6 @@
++incdir+rtl/common
+rtl/pkg/ckb_pkg.sv
+rtl/hn/ckb_hn_pkg.sv
+rtl/common/ckb_fifo.sv
+rtl/hn/ckb_hn_lock.sv
+dv/unit/hn_lock/tb_hn_lock.sv
