@@ -1,5 +1,36 @@
 from dataclasses import dataclass, field
 
+# The bridge's models and tests take the format's names from this module.
+from dv.model.flit_format import (
+    ADDR_BITS,
+    ADDR_SHIFT,
+    DOMAIN_BITS,
+    DOMAIN_SHIFT,
+    ERR_BIT,
+    FLIT_BITS,
+    FLIT_BYTES,
+    FULL_MASK,
+    HALF_BYTES,
+    LINE_BYTES,
+    MASK_SHIFT,
+    OP_SHIFT,
+    ORDERED_BIT,
+    PENDING_BIT,
+    REL_CLASS_BIT,
+    SEQ_SHIFT,
+    TXN_SHIFT,
+    USED_BITS,
+    bad_parity_bytes,
+    decode_dat_hdr,
+    encode_dat_hdr,
+    line_halves,
+    line_of,
+    merge_bytes,
+    odd_parity,
+    pack_header,
+    unpack_header,
+)
+
 # OPCODES
 OP_NONE = 0
 OP_RD_ONCE = 1
@@ -31,44 +62,6 @@ OP_NAMES = {
 
 ACQUIRE_OPS = (OP_RD_ONCE, OP_GET_OWN, OP_RD_SHARED)
 RELEASE_OPS = (OP_WR_LINE, OP_RELEASE)
-
-LINE_BYTES = 64
-HALF_BYTES = 32
-FLIT_BYTES = 32
-FLIT_BITS = 256
-FULL_MASK = (1 << LINE_BYTES) - 1
-
-# FLIT FIELDS
-OP_SHIFT = 0
-ERR_BIT = 4
-PENDING_BIT = 5
-REL_CLASS_BIT = 6
-ORDERED_BIT = 7
-TXN_SHIFT = 8
-ADDR_SHIFT = 16
-ADDR_BITS = 40
-MASK_SHIFT = 56
-DOMAIN_SHIFT = 120
-DOMAIN_BITS = 6
-SEQ_SHIFT = 128
-USED_BITS = 136
-
-
-def line_of(addr):
-    return addr & ~(LINE_BYTES - 1)
-
-
-def odd_parity(value, nbytes):
-    """Odd parity per byte: bit i makes byte i and the bit hold an odd number of ones."""
-    parity = 0
-    for i in range(nbytes):
-        if bin((value >> (8 * i)) & 0xFF).count("1") % 2 == 0:
-            parity |= 1 << i
-    return parity
-
-
-def bad_parity_bytes(value, parity, nbytes):
-    return [i for i in range(nbytes) if (odd_parity(value, nbytes) >> i) & 1 != (parity >> i) & 1]
 
 
 @dataclass
@@ -108,65 +101,9 @@ class Msg:
 
 # HEADER FLITS
 def encode_flit(msg):
-    value = msg.op & 0xF
-    value |= int(bool(msg.err)) << ERR_BIT
-    value |= int(bool(msg.pending)) << PENDING_BIT
-    value |= int(msg.op in RELEASE_OPS) << REL_CLASS_BIT
-    value |= int(bool(msg.ordered)) << ORDERED_BIT
-    value |= (msg.txn & 0xFF) << TXN_SHIFT
-    value |= (msg.addr & ((1 << ADDR_BITS) - 1)) << ADDR_SHIFT
-    value |= (msg.mask & FULL_MASK) << MASK_SHIFT
-    value |= (msg.domain & 0x3F) << DOMAIN_SHIFT
-    value |= (msg.seq & 0xFF) << SEQ_SHIFT
-    return value
+    return pack_header(msg, msg.op in RELEASE_OPS)
 
 
 def decode_flit(value):
     """Returns the message and a list of format problems (reserved bits, class bit)."""
-    op = value & 0xF
-    msg = Msg(
-        op=op,
-        err=bool((value >> ERR_BIT) & 1),
-        pending=bool((value >> PENDING_BIT) & 1),
-        ordered=bool((value >> ORDERED_BIT) & 1),
-        txn=(value >> TXN_SHIFT) & 0xFF,
-        addr=(value >> ADDR_SHIFT) & ((1 << ADDR_BITS) - 1),
-        mask=(value >> MASK_SHIFT) & FULL_MASK,
-        domain=(value >> DOMAIN_SHIFT) & 0x3F,
-        seq=(value >> SEQ_SHIFT) & 0xFF,
-    )
-    problems = []
-    rel_class = bool((value >> REL_CLASS_BIT) & 1)
-    if op in ACQUIRE_OPS + RELEASE_OPS and rel_class != (op in RELEASE_OPS):
-        problems.append(f"rel_class={int(rel_class)} on {OP_NAMES[op]}")
-    if value >> USED_BITS:
-        problems.append("reserved bytes 17..31 not zero")
-    if (value >> (DOMAIN_SHIFT + DOMAIN_BITS)) & 0x3:
-        problems.append("reserved bits of byte 15 not zero")
-    if msg.addr & (LINE_BYTES - 1):
-        problems.append("address bits 5:0 not zero")
-    return msg, problems
-
-
-# DATA FLITS
-def encode_dat_hdr(txn, beat, err=False):
-    return (txn & 0xFF) | (int(beat) & 1) << 8 | int(bool(err)) << 9
-
-
-def decode_dat_hdr(value):
-    problems = []
-    if value >> 10:
-        problems.append("reserved header bits not zero")
-    return (value & 0xFF, (value >> 8) & 1, bool((value >> 9) & 1)), problems
-
-
-def line_halves(data):
-    return (int.from_bytes(data[:HALF_BYTES], "little"), int.from_bytes(data[HALF_BYTES:], "little"))
-
-
-def merge_bytes(old, new, mask):
-    out = bytearray(old)
-    for i in range(LINE_BYTES):
-        if (mask >> i) & 1:
-            out[i] = new[i]
-    return bytes(out)
+    return unpack_header(value, Msg, ACQUIRE_OPS, RELEASE_OPS, OP_NAMES)

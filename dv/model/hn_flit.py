@@ -1,50 +1,25 @@
 import random
 
-from dv.model.flit import (
-    ADDR_BITS,
-    ADDR_SHIFT,
-    DOMAIN_BITS,
-    DOMAIN_SHIFT,
-    ERR_BIT,
+from dv.model.flit import Msg
+from dv.model.flit_format import (
     FLIT_BYTES,
     FULL_MASK,
     HALF_BYTES,
     LINE_BYTES,
-    MASK_SHIFT,
-    ORDERED_BIT,
-    PENDING_BIT,
-    REL_CLASS_BIT,
-    SEQ_SHIFT,
-    TXN_SHIFT,
-    USED_BITS,
-    Msg,
+    bad_parity_bytes,
     decode_dat_hdr,
     encode_dat_hdr,
     line_halves,
     merge_bytes,
+    odd_parity,
+    pack_header,
+    unpack_header,
 )
 
 __all__ = [
     "FULL_MASK", "HALF_BYTES", "LINE_BYTES", "FLIT_BYTES", "Msg", "bad_parity_bytes", "decode_dat_hdr",
     "encode_dat_hdr", "line_halves", "merge_bytes", "odd_parity",
 ]
-
-# PARITY
-_ODD = bytes(int(bin(value).count("1") % 2 == 0) for value in range(256))
-
-
-def odd_parity(value, nbytes):
-    """Odd parity per byte: bit i makes byte i and the bit hold an odd number of ones."""
-    parity = 0
-    for index, byte in enumerate(value.to_bytes(nbytes, "little")):
-        parity |= _ODD[byte] << index
-    return parity
-
-
-def bad_parity_bytes(value, parity, nbytes):
-    wrong = odd_parity(value, nbytes) ^ parity
-    return [index for index in range(nbytes) if wrong >> index & 1]
-
 
 # OPCODES AT THE HOME NODE
 OP_RD_ONCE = 1
@@ -122,44 +97,12 @@ def encode(msg, rel_class=None):
     """rel_class defaults to the opcode's class; tests pass the other value on purpose."""
     if rel_class is None:
         rel_class = msg.op in RELEASE_OPS
-    value = msg.op & 0xF
-    value |= int(bool(msg.err)) << ERR_BIT
-    value |= int(bool(msg.pending)) << PENDING_BIT
-    value |= int(bool(rel_class)) << REL_CLASS_BIT
-    value |= int(bool(msg.ordered)) << ORDERED_BIT
-    value |= (msg.txn & 0xFF) << TXN_SHIFT
-    value |= (msg.addr & ((1 << ADDR_BITS) - 1)) << ADDR_SHIFT
-    value |= (msg.mask & FULL_MASK) << MASK_SHIFT
-    value |= (msg.domain & 0x3F) << DOMAIN_SHIFT
-    value |= (msg.seq & 0xFF) << SEQ_SHIFT
-    return value
+    return pack_header(msg, rel_class)
 
 
 def decode(value):
     """The message and a list of format problems."""
-    op = value & 0xF
-    msg = Msg(
-        op=op,
-        err=bool((value >> ERR_BIT) & 1),
-        pending=bool((value >> PENDING_BIT) & 1),
-        ordered=bool((value >> ORDERED_BIT) & 1),
-        txn=(value >> TXN_SHIFT) & 0xFF,
-        addr=(value >> ADDR_SHIFT) & ((1 << ADDR_BITS) - 1),
-        mask=(value >> MASK_SHIFT) & FULL_MASK,
-        domain=(value >> DOMAIN_SHIFT) & 0x3F,
-        seq=(value >> SEQ_SHIFT) & 0xFF,
-    )
-    problems = []
-    rel_class = bool((value >> REL_CLASS_BIT) & 1)
-    if op in ACQUIRE_OPS + RELEASE_OPS and rel_class != (op in RELEASE_OPS):
-        problems.append(f"rel_class={int(rel_class)} on {op_name(op)}")
-    if value >> USED_BITS:
-        problems.append("reserved bytes 17..31 not zero")
-    if (value >> (DOMAIN_SHIFT + DOMAIN_BITS)) & 0x3:
-        problems.append("reserved bits of byte 15 not zero")
-    if msg.addr & (LINE_BYTES - 1):
-        problems.append("address bits 5:0 not zero")
-    return msg, problems
+    return unpack_header(value, Msg, ACQUIRE_OPS, RELEASE_OPS, OP_NAMES)
 
 
 def flit_with_parity(msg, rel_class=None):

@@ -1,15 +1,10 @@
-#include <stdio.h>
-#include <string.h>
-
 #include "ckb_hn_pkg_table.h"
 #include "ckb_hn_regs.h"
 
-#define COUNT(array) (sizeof(array) / sizeof((array)[0]))
-
-struct named {
-  const char *name;
-  unsigned long value;
-};
+#define PKG_TABLE ckb_hn_pkg_table
+#define PKG_ENTRY struct ckb_hn_pkg_entry
+#define PKG_MAP CKB_HN_PKG_MAP
+#include "regs_check.h"
 
 /* Header values under their package names */
 static const struct named header[] = {
@@ -105,67 +100,6 @@ static const struct named header[] = {
     {"HINJ_WBUF", CKB_HN_INJ_WBUF},
     {"HINJ_RBUF", CKB_HN_INJ_RBUF},
 };
-
-static int checks;
-static int failures;
-
-static void check(int condition, const char *what, unsigned long got, unsigned long expected) {
-  checks++;
-  if (!condition) {
-    failures++;
-    printf("FAIL %s: header 0x%lX, expected 0x%lX\n", what, got, expected);
-  }
-}
-
-static void check_equal(const char *what, unsigned long got, unsigned long expected) {
-  check(got == expected, what, got, expected);
-}
-
-static const struct ckb_hn_pkg_entry *package_entry(const char *name) {
-  for (size_t i = 0; i < COUNT(ckb_hn_pkg_table); i++) {
-    if (strcmp(ckb_hn_pkg_table[i].name, name) == 0) {
-      return &ckb_hn_pkg_table[i];
-    }
-  }
-  return NULL;
-}
-
-static unsigned long package_value(const char *name) {
-  const struct ckb_hn_pkg_entry *entry = package_entry(name);
-  check(entry != NULL, name, 0, 0);
-  return entry ? entry->value : 0;
-}
-
-static unsigned long field_mask(unsigned long width, unsigned long shift) {
-  if (width >= 8 * sizeof(unsigned long)) {
-    return ~0ul << shift;
-  }
-  return ((1ul << width) - 1ul) << shift;
-}
-
-/* PACKAGE AGAINST HEADER */
-static void check_names(void) {
-  for (size_t i = 0; i < COUNT(ckb_hn_pkg_table); i++) {
-    const struct ckb_hn_pkg_entry *entry = &ckb_hn_pkg_table[i];
-    const struct named *found = NULL;
-    if (entry->kind != CKB_HN_PKG_MAP) {
-      continue;
-    }
-    for (size_t j = 0; j < COUNT(header); j++) {
-      if (strcmp(header[j].name, entry->name) == 0) {
-        found = &header[j];
-      }
-    }
-    check(found != NULL, entry->name, 0, entry->value);
-    if (found) {
-      check_equal(entry->name, found->value, entry->value);
-    }
-  }
-  for (size_t j = 0; j < COUNT(header); j++) {
-    const struct ckb_hn_pkg_entry *entry = package_entry(header[j].name);
-    check(entry != NULL && entry->kind == CKB_HN_PKG_MAP, header[j].name, header[j].value, 0);
-  }
-}
 
 /* FIELDS AND RESET VALUES */
 static void check_fields(void) {
@@ -287,10 +221,9 @@ static void check_layout(void) {
 }
 
 int main(void) {
-  check_names();
+  check_names(header, COUNT(header));
   check_fields();
   check_overlaps();
   check_layout();
-  printf("hn_regs_offsets: %d checks, %d failures\n", checks, failures);
-  return failures ? 1 : 0;
+  return report("hn_regs_offsets");
 }

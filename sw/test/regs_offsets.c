@@ -1,15 +1,10 @@
-#include <stdio.h>
-#include <string.h>
-
 #include "ckb_iob_regs.h"
 #include "ckb_pkg_table.h"
 
-#define COUNT(array) (sizeof(array) / sizeof((array)[0]))
-
-struct named {
-  const char *name;
-  unsigned long value;
-};
+#define PKG_TABLE ckb_pkg_table
+#define PKG_ENTRY struct ckb_pkg_entry
+#define PKG_MAP CKB_PKG_MAP
+#include "regs_check.h"
 
 /* Header values under their package names */
 static const struct named header[] = {
@@ -103,70 +98,12 @@ static const struct named header[] = {
     {"INJ_WDOG", CKB_INJ_WDOG},
 };
 
-static int checks;
-static int failures;
-
-static void check(int condition, const char *what, unsigned long got, unsigned long expected) {
-  checks++;
-  if (!condition) {
-    failures++;
-    printf("FAIL %s: header 0x%lX, expected 0x%lX\n", what, got, expected);
-  }
-}
-
-static void check_equal(const char *what, unsigned long got, unsigned long expected) {
-  check(got == expected, what, got, expected);
-}
-
-static const struct ckb_pkg_entry *package_entry(const char *name) {
-  for (size_t i = 0; i < COUNT(ckb_pkg_table); i++) {
-    if (strcmp(ckb_pkg_table[i].name, name) == 0) {
-      return &ckb_pkg_table[i];
-    }
-  }
-  return NULL;
-}
-
-static unsigned long package_value(const char *name) {
-  const struct ckb_pkg_entry *entry = package_entry(name);
-  check(entry != NULL, name, 0, 0);
-  return entry ? entry->value : 0;
-}
-
-static unsigned long field_mask(unsigned long width, unsigned long shift) {
-  return ((1ul << width) - 1ul) << shift;
-}
-
 static unsigned long qos_reset(unsigned long ports) {
   return (1ul << CKB_QOS_WEIGHT_SHIFT) |
          ((package_value("NumWrTrk") / ports) << CKB_QOS_WR_TRK_CAP_SHIFT) |
          ((package_value("NumRdTrk") / ports) << CKB_QOS_RD_TRK_CAP_SHIFT) |
          ((package_value("NumWrSlot") / ports) << CKB_QOS_WR_SLOT_CAP_SHIFT) |
          ((package_value("NumRdSlot") / ports) << CKB_QOS_RD_SLOT_CAP_SHIFT);
-}
-
-/* PACKAGE AGAINST HEADER */
-static void check_names(void) {
-  for (size_t i = 0; i < COUNT(ckb_pkg_table); i++) {
-    const struct ckb_pkg_entry *entry = &ckb_pkg_table[i];
-    const struct named *found = NULL;
-    if (entry->kind != CKB_PKG_MAP) {
-      continue;
-    }
-    for (size_t j = 0; j < COUNT(header); j++) {
-      if (strcmp(header[j].name, entry->name) == 0) {
-        found = &header[j];
-      }
-    }
-    check(found != NULL, entry->name, 0, entry->value);
-    if (found) {
-      check_equal(entry->name, found->value, entry->value);
-    }
-  }
-  for (size_t j = 0; j < COUNT(header); j++) {
-    const struct ckb_pkg_entry *entry = package_entry(header[j].name);
-    check(entry != NULL && entry->kind == CKB_PKG_MAP, header[j].name, header[j].value, 0);
-  }
 }
 
 /* FIELDS AND RESET VALUES */
@@ -239,9 +176,8 @@ static void check_layout(void) {
 }
 
 int main(void) {
-  check_names();
+  check_names(header, COUNT(header));
   check_fields();
   check_layout();
-  printf("regs_offsets: %d checks, %d failures\n", checks, failures);
-  return failures ? 1 : 0;
+  return report("regs_offsets");
 }
