@@ -261,14 +261,17 @@ Lock unit
 
 The lock unit keeps ``LocksPerAgent`` nodes per agent in flops. A node holds its lock's line address,
 whether it holds the lock, whether it is the last of its queue, and the index of the node behind it.
-A message taken in one cycle is compared with every node in the next, and its outcome is written to
-the nodes and to the agent's answer queue (four entries) in the cycle after that. A new message is
+A message is compared with every node in the cycle it is taken and decided in the next, and its
+answer is offered to the agent's port from the answer queue (four entries) one cycle later. A new message is
 taken only while every answer queue has room for it, so a decided answer is never dropped.
 
-Under link-down, the removals of the agent's nodes take the place of messages, one node per cycle.
-The unit's done output for each agent is a register. It is low while reset is held, and from the
-first clock edge after reset it is high for every agent whose link is up, and for a down agent once
-that agent holds no node and none of its nodes is being removed.
+Under link-down, the removals of the agent's nodes take the place of messages, one node per cycle. A
+removal waits only when it hands the lock to an agent whose link is up, until a register of that
+agent's answer queue shows room. A waiting hand-off steps aside for the next candidate, found by a
+search upward from it, and is tried again when the search comes round. The unit's done output for
+each agent is a register. It is low while reset is held, and from the first clock edge after reset
+it is high for every agent whose link is up, and for a down agent once that agent holds no node and
+none of its nodes is being removed.
 
 Signals between units
 ---------------------

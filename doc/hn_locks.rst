@@ -78,8 +78,10 @@ and its unsent lock-grants are dropped. The unit then removes *a*'s nodes one pe
   lock-grant unless its own link is down.
 - A waiting node of *a* leaves its queue without an answer.
 
-No lock message of any agent is taken while these removals run. The locks that one link-down hands
-on to one agent may reach it in any order. The unit reports the agent's link-down work finished once
-*a* holds no node, and *a* gets no answer while its link stays down.
+No lock message of any agent is taken while these removals run. Only a hand-off that answers waits,
+until its lock-grant has room in the new holder's answer queue, and the other removals go on
+meanwhile. The locks that one link-down hands on to one agent may reach it in any order. The unit
+reports the agent's link-down work finished once *a* holds no node, and *a* gets no answer while its
+link stays down.
 
 A reset of the home frees all nodes, and all locks are free after it.

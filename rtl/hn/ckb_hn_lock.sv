@@ -137,16 +137,21 @@ module ckb_hn_lock
 
   // LINK-DOWN REMOVAL
   // The nodes of agents whose link is down are removed one per cycle, in cycles without a
-  // message. The next candidate is chosen a cycle ahead.
-  logic                rm_valid_q;
-  logic [   NodeW-1:0] rm_idx_q;
-  logic                rm_go;
-  logic                rm_space_q;
-  logic [NumNodes-1:0] rm_cand;
-  logic                rm_found;
-  logic [   NodeW-1:0] rm_next_idx;
-
-  logic [NumNodes-1:0] rm_first;
+  // message. The next candidate is chosen a cycle ahead, searching upward from the current one.
+  logic                 rm_valid_q;
+  logic [    NodeW-1:0] rm_idx_q;
+  logic                 rm_go;
+  logic                 rm_wait;
+  logic                 rm_hands;
+  logic [   AgentW-1:0] rm_heir;  // agent of the node behind the one removed
+  logic [NumAgents-1:0] ans_space_q;
+  logic [MaxAgents-1:0] space_all;
+  logic [ NumNodes-1:0] rm_cand;
+  logic [ NumNodes-1:0] rm_above;
+  logic [ NumNodes-1:0] rm_first;
+  logic [ NumNodes-1:0] rm_first_above;
+  logic                 rm_found;
+  logic [    NodeW-1:0] rm_next_idx;
 
   always_comb begin
     rm_cand = node_valid_q & node_down;
@@ -155,12 +160,22 @@ module ckb_hn_lock
     end
   end
 
-  assign rm_first = rm_cand & (~rm_cand + 1'b1);
+  assign rm_above = rm_cand & (({NumNodes{1'b1}} << rm_idx_q) << 1);
+  assign rm_first_above = rm_above & (~rm_above + 1'b1);
+  assign rm_first = (|rm_above) ? rm_first_above : (rm_cand & (~rm_cand + 1'b1));
   assign rm_found = |rm_cand;
   assign rm_next_idx = node_index(rm_first);
 
-  assign rm_go = rm_valid_q && !msg_valid_q && rm_space_q;
+  // A removal waits for room only when it hands the lock to an agent whose link is up, and then
+  // only in that agent's answer queue.
+  assign space_all = MaxAgents'(ans_space_q);
+  assign rm_heir = AgentW'(node_next_q[rm_idx_q] >> SlotW);
+  assign rm_hands = node_held_q[rm_idx_q] && !node_tail_q[rm_idx_q] && !down_all[rm_heir];
+  assign rm_go = rm_valid_q && !msg_valid_q && (!rm_hands || space_all[rm_heir]);
+  assign rm_wait = rm_valid_q && !msg_valid_q && !rm_go;
 
+  // A hand-off that waits for room steps aside, so the other removals do not wait behind it. It
+  // stays a candidate and comes round again.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rm_valid_q <= 1'b0;
@@ -168,6 +183,8 @@ module ckb_hn_lock
     end else if (!rm_valid_q || rm_go) begin
       rm_valid_q <= rm_found;
       rm_idx_q   <= rm_next_idx;
+    end else if (rm_wait && rm_found) begin
+      rm_idx_q <= rm_next_idx;
     end
   end
 
@@ -280,7 +297,7 @@ module ckb_hn_lock
     end else if (rm_live) begin
       // REMOVAL
       node_valid_d[rm_idx_q] = 1'b0;
-      ans_agent = AgentW'(node_next_q[rm_idx_q] >> SlotW);
+      ans_agent = rm_heir;
       ans.txn = node_txn_q[node_next_q[rm_idx_q]];
       ans.laddr = node_laddr_q[rm_idx_q];
       if (node_held_q[rm_idx_q]) begin
@@ -373,11 +390,11 @@ module ckb_hn_lock
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_q    <= 1'b0;
-      rm_space_q <= 1'b0;
+      ready_q     <= 1'b0;
+      ans_space_q <= '0;
     end else begin
-      ready_q    <= run_q && (&ans_room) && !down_work;
-      rm_space_q <= &ans_space;
+      ready_q     <= run_q && (&ans_room) && !down_work;
+      ans_space_q <= ans_space;
     end
   end
 
@@ -458,6 +475,8 @@ module ckb_hn_lock
   `CKB_ASSERT(a_msg_agent, msg_take |-> (32'(msg_i.agent) < NumAgents))
   `CKB_ASSERT(a_ans_room, ((ans_push & ~down_i) & ~ans_push_ready) == '0)
   `CKB_ASSERT(a_rm_alone, !(msg_live && rm_live))
+  `CKB_ASSERT(a_rm_no_msg, rm_valid_q |-> !msg_ready_o)
+  `CKB_ASSERT(a_rm_answer_room, rm_live && ans_valid |-> space_all[ans_agent])
   `CKB_ASSERT(a_one_holder, !held_twice)
   `CKB_ASSERT(a_list_links, pred_count_bad == '0)
   `CKB_ASSERT(a_tail_unique, msg_live && !msg_q.unlock && any_node |-> $onehot(live & node_tail_q))
@@ -474,6 +493,9 @@ module ckb_hn_lock
   `CKB_COVER(c_no_node, msg_live && !msg_q.unlock && in_window_q && !waits && !has_free)
   `CKB_COVER(c_remove_holder, rm_live && node_held_q[rm_idx_q] && !node_tail_q[rm_idx_q])
   `CKB_COVER(c_remove_waiter, rm_live && !node_held_q[rm_idx_q])
+  `CKB_COVER(c_handoff_waits_room, rm_wait)
+  `CKB_COVER(c_remove_steps_aside, rm_wait && rm_found)
+  `CKB_COVER(c_remove_beside_full, rm_live && !rm_hands && !(&ans_space_q))
   `CKB_COVER(c_ready_low_for_room, run_q && !down_work && !(&ans_room))
   // verilator lint_on SYNCASYNCNET
 

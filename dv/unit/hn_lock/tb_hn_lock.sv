@@ -195,6 +195,7 @@ module tb_hn_lock;
   int down_at[NA];  // first cycle of the current link-down
   int down_nodes[NA];  // nodes the agent held when its link went down
   bit done_seen[NA];  // done rose since the link went down
+  logic [NA-1:0] done_bound_off;  // done may wait for another agent to take its answers
   int done_delay_max;
   int done_delay_min;
   bit busy;  // link-down work may be left in the unit
@@ -500,7 +501,7 @@ module tb_hn_lock;
                  delay,
                  down_nodes[a]
                  ));
-          if (bound_check && (delay > down_nodes[a] + 1 + DoneSlack))
+          if (bound_check && !done_bound_off[a] && (delay > down_nodes[a] + 1 + DoneSlack))
             fail($sformatf(
                  "done of agent %0d took %0d cycles for %0d nodes", a, delay, down_nodes[a]));
         end
@@ -826,6 +827,31 @@ module tb_hn_lock;
     wait_done(agent);
     down_want[agent] = 1'b0;
     cycles(2);
+  endtask
+
+  // The agent stops taking answers, and range errors fill its answer queue with n of them
+  logic [TxnW-1:0] held_answers[$];
+
+  task automatic hold_answers(int agent, int n);
+    int limit;
+    ready_pct[agent] = 0;
+    held_answers.delete();
+    cycles(2);
+    for (int k = 0; k < n; k++) held_answers.push_back(send(agent, 0, NumWindowLocks));
+    limit = 40;
+    while ((expect_q[agent].size() < n) && (limit > 0)) begin
+      @(negedge clk);
+      limit--;
+    end
+    cycles(4);
+    if (expect_q[agent].size() != n)
+      fail($sformatf("agent %0d holds %0d answers, %0d wanted", agent, expect_q[agent].size(), n));
+  endtask
+
+  task automatic release_answers(int agent);
+    ready_pct[agent] = 100;
+    foreach (held_answers[k]) wait_answer(agent, held_answers[k], 2);
+    held_answers.delete();
   endtask
 
   task automatic reset_unit(int hold);
@@ -1355,6 +1381,94 @@ module tb_hn_lock;
     need("discarded_down", 1);
   endtask
 
+  task automatic test_linkdown_room();
+    logic [TxnW-1:0] txn[NA];
+    logic [TxnW-1:0] second;
+    done_bound_check = 1'b1;
+    // a waiter goes down while agent 0's answer queue is full, and its removal answers nobody
+    txn[2] = send(2, 0, 0);
+    wait_answer(2, txn[2], 1);
+    txn[1] = send(1, 0, 0);
+    cycles(6);
+    hold_answers(0, AnsDepth);
+    link_down(1);
+    link_up(1);
+    expect_none(1, txn[1]);
+    release_answers(0);
+    void'(send(2, 1, 0));
+    settle();
+    // the holder goes down with that queue full, and its lock goes to agent 3, which has room
+    txn[2] = send(2, 0, 1);
+    wait_answer(2, txn[2], 1);
+    txn[3] = send(3, 0, 1);
+    cycles(6);
+    hold_answers(0, AnsDepth);
+    link_down(2);
+    wait_answer(3, txn[3], 1);
+    link_up(2);
+    release_answers(0);
+    void'(send(3, 1, 1));
+    settle();
+    // a hand-off to agent 0 waits for room in its queue, and a later link-down goes past it
+    txn[1] = send(1, 0, 2);
+    wait_answer(1, txn[1], 1);
+    txn[0] = send(0, 0, 2);
+    txn[3] = send(3, 0, 3);
+    wait_answer(3, txn[3], 1);
+    void'(send(1, 0, 3));
+    txn[2] = send(2, 0, 4);
+    wait_answer(2, txn[2], 1);
+    void'(send(2, 0, 3));
+    second = send(3, 0, 4);
+    cycles(6);
+    hold_answers(0, AnsDepth);
+    done_bound_off[1] = 1'b1;
+    link_down(1);
+    cycles(12);
+    if (done[1]) fail("done of agent 1 rose while its lock-grant to agent 0 had no room");
+    link_down(2);
+    wait_answer(3, second, 1);
+    link_up(2);
+    cycles(20);
+    if (done[1]) fail("done of agent 1 rose while its lock-grant to agent 0 had no room");
+    expect_none(0, txn[0]);
+    release_answers(0);
+    wait_answer(0, txn[0], 1);
+    link_up(1);
+    done_bound_off[1] = 1'b0;
+    void'(send(0, 1, 2));
+    void'(send(3, 1, 3));
+    void'(send(3, 1, 4));
+    settle();
+    // two hand-offs to agent 0 with room for one: the second waits until agent 0 takes an answer
+    txn[1] = send(1, 0, 5);
+    second = send(1, 0, 6);
+    wait_answer(1, txn[1], 1);
+    wait_answer(1, second, 1);
+    txn[0] = send(0, 0, 5);
+    txn[3] = send(0, 0, 6);
+    cycles(6);
+    hold_answers(0, AnsDepth - 1);
+    done_bound_off[1] = 1'b1;
+    link_down(1);
+    cycles(20);
+    if (done[1]) fail("done of agent 1 rose with a lock-grant to agent 0 not yet queued");
+    release_answers(0);
+    wait_answer(0, txn[0], 1);
+    wait_answer(0, txn[3], 1);
+    link_up(1);
+    done_bound_off[1] = 1'b0;
+    void'(send(0, 1, 5));
+    void'(send(0, 1, 6));
+    settle();
+    done_bound_check = 1'b0;
+    $display("hn_lock %s: link-down to done in %0d to %0d cycles", test_name, done_delay_min,
+             done_delay_max);
+    need("remove_handoff", 5);
+    need("remove_waiter", 3);
+    need("done_rise", 5);
+  endtask
+
   task automatic run_random(int run_cycles);
     int stop_at;
     random_on = 1'b1;
@@ -1443,6 +1557,7 @@ module tb_hn_lock;
     last_down = '0;
     reset_want = 1'b1;
     done_bound_check = 1'b0;
+    done_bound_off = '0;
     latency_check = 1'b0;
     latency_min = 1000;
     latency_max = 0;
@@ -1476,6 +1591,7 @@ module tb_hn_lock;
       "range": test_range();
       "backpressure": test_backpressure();
       "linkdown": test_linkdown();
+      "linkdown_room": test_linkdown_room();
       "random_a", "random_b": run_random(20000);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
