@@ -352,9 +352,21 @@ fault of that agent.
      - 16
      - the response has been applied, 3 cycles after it is on the pins
 
+A flit dropped for a header parity error returns no credit, since its class bit may be the flipped
+one. The agent's link goes down, and every credit is granted afresh when it comes back up.
+
 Each loop, at the rates of the Performance section, closes well inside its count: the write-line
 stream of one bridge at 0.45 lines per cycle holds about 10 DAT in beats and 4 release-class flits
 at the home, and snoop responses are applied at one per agent per cycle.
+
+An agent that holds back its SNP, RSP or DAT out credits delays only the flits to itself, once the
+tracker caps (``TRK_CAP``) and write caps (``WR_CAP``) share the request trackers and write entries
+out among the agents. At reset one agent may take them all, and an agent that holds back its RSP
+credits then keeps the trackers and write entries whose answers wait, which stalls the requests
+and write-lines of every agent. With the caps shared out, snoops, answers and read data to the
+other agents keep flowing, and requests of the other agents that wait on that agent's snoops end
+through the snoop response timeout (see Errors). The lock unit's shared answer room is the one
+exception (see Answers under Locks).
 
 Links
 -----

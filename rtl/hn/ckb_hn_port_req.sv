@@ -85,7 +85,9 @@ module ckb_hn_port_req
   );
 
   // The class bit picks the pool before the parity check. A flit whose class bit is wrong is
-  // dropped at the check and its credit goes back to the pool it was counted in.
+  // dropped at the check and its credit goes back to the pool it was counted in. A flit with a
+  // header parity error returns no credit, because its class bit may be the flipped one and the
+  // link goes down, which grants every credit afresh.
   assign class_arrive[ClassAcq] = arrive && !pin_flit.rel_class;
   assign class_arrive[ClassRel] = arrive && pin_flit.rel_class;
   assign take = arrive && (class_drop == '0);
@@ -221,9 +223,9 @@ module ckb_hn_port_req
 
   always_comb begin
     acq_free_d = 2'(acq_pop_i) + 2'(lock_pop_i && !lock_o.unlock) +
-        2'(chk_drop && !chk_flit.rel_class);
+        2'(chk_drop && !chk_hdr_err && !chk_flit.rel_class);
     rel_free_d = 2'(rel_pop_i) + 2'(lock_pop_i && lock_o.unlock) +
-        2'(chk_drop && chk_flit.rel_class);
+        2'(chk_drop && !chk_hdr_err && chk_flit.rel_class);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
