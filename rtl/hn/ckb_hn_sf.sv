@@ -216,8 +216,7 @@ module ckb_hn_sf
 
   // INJECTION
   // The arm and the bit index are taken a cycle early, so the flip stays off the row's path. The
-  // fire clears the early arm, so an injection fires once. An index past the row wraps once, so
-  // every index flips a checked bit.
+  // fire clears the early arm, so an injection fires once. An index past the row flips nothing.
   logic inj_sf_q;
   logic [InjW-1:0] inj_bit_q;
 
@@ -227,7 +226,7 @@ module ckb_hn_sf
       inj_bit_q <= '0;
     end else begin
       inj_sf_q  <= inj_i.armed && (inj_i.point == HINJ_SF) && !inj_fire_o;
-      inj_bit_q <= (inj_i.bit_idx < InjW'(RowW)) ? inj_i.bit_idx : inj_i.bit_idx - InjW'(RowW);
+      inj_bit_q <= inj_i.bit_idx;
     end
   end
 

@@ -10,6 +10,8 @@ module tb_hn_sf #(
   localparam int unsigned WalkBound = NumSets * WalkMinGap + 32;
   localparam int unsigned InitBound = NumSets + 16;
   localparam int unsigned FaultBound = 16;
+  localparam int unsigned EntryBits = 1 + TagW + NumAgents + 1 + AgentW;
+  localparam int unsigned RowBits = NumWays * (EntryBits + (EntryBits + 7) / 8);  // with parity
 
   // SOURCES OF OPERATIONS
   localparam int SrcDirect = 0;
@@ -974,7 +976,7 @@ module tb_hn_sf #(
         x = '0;
         x.armed = 1'b1;
         x.point = HINJ_SF;
-        x.bit_idx = 9'($urandom);
+        x.bit_idx = 9'($urandom_range(RowBits - 1));
         inj <= x;
         next_inject = now + inject_every;
       end
