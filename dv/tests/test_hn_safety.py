@@ -2,6 +2,21 @@ import cocotb
 
 from dv.env.hn_ext import FAULT_LIMIT, HFC, HINJ, REG, ExtEnv, srsp_hold, srsp_release
 from dv.env.hn_scenarios import completed, hot_lines, own_line, quiet_cpus
+from dv.env.hn_sweep import (
+    DAT_DATA_BITS,
+    DAT_HEADER_BITS,
+    FLIT_PIN_BITS,
+    Cursor,
+    Handshake,
+    Sweep,
+    SweepEnv,
+    check_sweep,
+    dato_data_job,
+    interleave,
+    point_job,
+    spread_over,
+    until,
+)
 from dv.model.hn_flit import (
     FULL_MASK,
     LINE_BYTES,
@@ -632,4 +647,128 @@ async def fault_log_and_outputs(dut):
     await env.clear_faults()
     await env.set_reg("FAULT_IRQ_EN", 0xFFFF_FFFF)
     await env.wait_for(lambda: lock["grant"] is not None, 100, "error lock-grant")
+    await env.finish()
+
+
+# EVERY BIT OF THE INJECTION POINTS AT THE AGENT PINS
+def point_jobs():
+    """Each bit of points 0, 1, 2, 4 and 5 on one agent, the agent moving with the bit.
+
+    Point 3 (SNP) runs with the pin sweep in test_hn_sweep, which has room for it on two agents.
+    """
+    link = {a: [] for a in AGENTS}
+    logged = {a: [] for a in AGENTS}
+    plan = (("REQ", "req", range(FLIT_PIN_BITS), "REQ_HDR_PAR", "REQ point"),
+            ("SRSP", "srsp", range(FLIT_PIN_BITS), "SRSP_HDR_PAR", "SRSP point"),
+            ("RSP", "rsp", range(FLIT_PIN_BITS), "EGR_PAR", "RSP point"),
+            ("DATI", "dati", DAT_HEADER_BITS, "DATI_HDR_PAR", "DATI header point"),
+            ("DATO", "dato", DAT_HEADER_BITS, "EGR_PAR", "DATO header point"))
+    for point, channel, bits, code, label in plan:
+        for agent, share in spread_over(list(bits), list(AGENTS)).items():
+            link[agent].append([point_job(HINJ[point], channel, bit, HFC[code], True, label) for bit in share])
+    for agent, share in spread_over(list(DAT_DATA_BITS), list(AGENTS)).items():
+        logged[agent].append([point_job(HINJ["DATI"], "dati", bit, HFC["DATI_DATA_PAR"], False, "DATI data point")
+                              for bit in share])
+        logged[agent].append([dato_data_job(HINJ["DATO"], bit) for bit in share])
+    return {a: interleave(interleave(*link[a]), interleave(*logged[a])) for a in AGENTS}
+
+
+@cocotb.test(timeout_time=LIMIT_US * 4, timeout_unit="us")
+async def injection_points_every_bit_links(dut):
+    """Every bit of INJ_CTRL points 0, 1, 2, 4 and 5, each on one agent, the links coming back on their own."""
+    env = SweepEnv(dut, seed=131, model=False, send_stall=0.0)
+    await env.start()
+    quiet_cpus(env)
+    sweep = Sweep(env, 0x180_0000)
+    jobs = point_jobs()
+    workers = [cocotb.start_soon(sweep.worker(agent, jobs[agent])) for agent in AGENTS]
+    for worker in workers:
+        await worker
+    check_sweep(dut, env, sweep)
+    await env.finish()
+
+
+ROW_LIMIT = 512  # INJ_CTRL.bit is nine bits wide
+ROW_END_PROBES = 8  # silent bits past the last reported one that mark the row's end
+
+
+@cocotb.test(timeout_time=LIMIT_US * 4, timeout_unit="us")
+async def injection_points_every_bit_rams(dut):
+    """Every bit of the snoop filter and buffer rows (points 10 to 13), up to the end of each row.
+
+    The specification gives no row widths, so each row is swept from bit 0 until eight bits in a row
+    report nothing, and a reported bit past a silent one is a failure. The row read is not seen at the
+    pins, so each report is timed from the nearest transfer that is: the REQ flit before a filter read,
+    the last DAT in beat before a DAT in buffer read, the last R beat before a read buffer read, and the
+    first W beat after a write buffer read. That last figure is a lower bound, so the 16-cycle limit is
+    not decided for the write buffer.
+    """
+    env = SweepEnv(dut, seed=132, model=False, send_stall=0.0)
+    await env.start()
+    quiet_cpus(env)
+    sweep = Sweep(env, 0x1A0_0000)
+    cpu = env.cpu(1)
+    core = env.core
+    widths, resets = {}, {}
+    held = {}
+
+    def arid_of(cycle):
+        return next(arid for at, arid in core.r_beats if at == cycle)
+
+    async def read():
+        held["line"] = sweep.read(1)
+
+    async def owned():
+        held["line"] = await sweep.owned_copy(1)
+
+    async def write():
+        sweep.write_line(1, held["line"])
+
+    async def nothing():
+        return None
+
+    def first_w(cycle):
+        return next((at for at in core.w_beats if at >= cycle), None)
+
+    # The row of a flipped DAT in buffer read goes on to the write buffer, whose read reports it again.
+    rows = (("SF", nothing, read, lambda: Cursor(core.flit_log, lambda e: e[1] == 1 and e[2] == "req"),
+             HFC["SF_PAR"], lambda cycle: held["line"] >> 6 & 0xFF, None),
+            ("DBUF", owned, write, lambda: Cursor(core.flit_log, lambda e: e[1] == 1 and e[2] == "dati", 2),
+             HFC["BUF_PAR"], 1, first_w),
+            ("WBUF", owned, write, lambda: Handshake(core.w_beats), HFC["BUF_PAR"], None, None),
+            ("RBUF", nothing, read, lambda: Handshake(core.handshakes["r"], 2), HFC["BUF_PAR"], arid_of, None))
+    for name, prepare, fire, anchor, code, index, follower in rows:
+        silent = []
+        bit = 0
+        while bit < ROW_LIMIT and len(silent) < ROW_END_PROBES:
+            await sweep.ready(1)
+            await prepare()
+            allowed = [core.allow("memory", "memory write", 2), core.allow(1, "DAT out data", 2)]
+
+            async def arm(point=HINJ[name], bit=bit, anchor=anchor):
+                await env.arm(point, bit, 1)
+                await env.cycles(3)
+                return anchor()
+
+            seen = await sweep.flip(f"{name} point", None, bit, code, index, arm, fire, fatal=True,
+                                    probe=bool(silent) or bit > 0, follower=follower)
+            if seen is None:
+                silent.append(bit)
+            elif silent:
+                sweep.fail(f"{name} point: bits {silent} reported nothing, but bit {bit} past them was reported")
+                silent = []
+            if not await until(env, lambda: cpu.idle() and core.memory.idle(), 2000):
+                resets[name] = resets.get(name, 0) + 1
+                await env.reset_home()
+                await env.wait_links()
+            for entry in allowed:
+                entry[2] = 0
+            core.allowed_seen.clear()
+            bit += 1
+        widths[name] = silent[0] if silent else ROW_LIMIT
+    dut._log.info("rows swept up to (first silent bit): %s; home resets after a stuck request: %s", widths, resets)
+    wbuf = sweep.indices.get("WBUF point", set())
+    if any(seen < 32 for seen in wbuf):
+        sweep.fail(f"WBUF point: FAULT_FIRST indices {sorted(wbuf)} include read buffer rows")
+    check_sweep(dut, env, sweep, links=False)
     await env.finish()
