@@ -71,8 +71,26 @@ written into the data buffer (32 beats, RAM wrapper), paired with write-lines in
 release queue's head is offered only when it is a release or a write-line whose two beats are in the
 buffer. Snoop responses are checked and passed on at once.
 
-Outbound, SNP and RSP requests go into small queues and leave as flits under the agent's credits.
-DAT out beats are taken on a valid/ready handshake when a credit is held.
+Outbound, SNP and RSP requests go into small queues (four snoops, two answers per source) and leave
+as flits under the agent's credits. DAT out beats are taken on a valid/ready handshake when a credit
+is held. The snoop picker and the memory port serve all agents through one stage each, so the port
+tells them in a register per channel whether a snoop or a beat picked in the current cycle will be
+taken, and they pick only agents that show room. An agent that holds back its credits therefore
+stalls neither stage.
+
+- The transaction table registers SNP room once more before its pick, so a snoop picked on the room
+  of one cycle arrives two cycles later. SNP room is high while the snoop queue, after the current
+  cycle, has more free entries than the room of the current and the previous cycle may still bring.
+  With four entries one agent still takes a snoop every cycle.
+- A DAT out beat takes its credit when the memory port picks it. The port keeps a count of free
+  credits, raised by each credit pulse and lowered by each pick (``dato_rsv_i``, one cycle after the
+  pick). The memory port reads DAT out room directly, so the count lacks only the pick of the cycle
+  before. DAT out room is high while two credits are free, or one and the room was low in the cycle
+  before.
+- The memory port picks one beat per cycle among the request trackers whose agent shows room, and
+  reads it from the read buffer into a four-beat queue shared by all agents. Every beat in that
+  queue holds a credit, so the queue's head leaves in the cycle it is offered.
+- While the link is not up, both rooms are high, and the port takes and drops what arrives.
 
 .. list-table::
    :header-rows: 1
@@ -106,6 +124,11 @@ DAT out beats are taken on a valid/ready handshake when a credit is held.
      - in, in, out
      - ``ckb_hn_snp_t``
      - a snoop to send
+   * - ``snp_room_o``
+     - out
+     - 
+     - a snoop picked on this value, one cycle later, will be taken. A register, forced high while
+       the link is not up
    * - ``rsp_valid_i``, ``rsp_i``, ``rsp_ready_o``
      - in, in, out
      - ``[NumRspSrc]`` of ``ckb_hn_rsp_t``
@@ -115,6 +138,11 @@ DAT out beats are taken on a valid/ready handshake when a credit is held.
      - in, in, out
      - ``ckb_hn_beat_t``
      - a data beat to send
+   * - ``dato_rsv_i``, ``dato_room_o``
+     - in, out
+     - 
+     - a beat for this agent was picked in the cycle before and takes a credit. A beat picked in this
+       cycle has a credit, forced high while the link is not up
    * - ``take_down_i``
      - in
      - 
@@ -159,13 +187,17 @@ An admitted acquire request takes the lowest free request tracker. If the CAM fi
 eviction tracker of the same line that is the line's tail, the new tracker links behind it and waits.
 Otherwise it is active at once. When a tracker ends, its successor becomes active in the next cycle.
 
-An active request tracker sends ``SF_ACQ``. On ``SFR_DONE`` it goes on to memory or to its answer. On
-``SFR_SNOOP`` it records the holders to snoop (sharers and owner, without the requester, and only the
-owner for reads), and the snoop picker sends one SNP per cycle over all trackers, with the tracker
-index as tag. Each snoop response clears its agent's bit. PENDING from the recorded owner sets the
-owner wait, which ends when a release-class message from that agent is applied on the line. Once
-nothing is waited on, the tracker sends ``SF_FINAL`` with the agents that answered RETURNED. On
-``SFR_WAIT`` (H5) it waits for the owner's release-class message and then sends ``SF_ACQ`` again. On
+An active request tracker sends ``SF_ACQ``. On ``SFR_DONE`` it goes on to memory or to its answer.
+On ``SFR_SNOOP`` it records the holders to snoop (sharers and owner, without the requester, and only
+the owner for reads), and the snoop picker sends one SNP per cycle over all trackers, with the
+tracker index as tag. It picks only agents whose port shows SNP room, so a snoop to an agent that
+holds back its SNP credits waits in its tracker while snoops to the other agents go on. A tracker's
+snoops age from the cycle its holders are recorded, sent or not. Past the snoop response timeout,
+every agent with a snoop of that tracker out, or still to send while its port shows no room, is
+reported. Each snoop response clears its agent's bit. PENDING from the recorded owner sets the owner
+wait, which ends when a release-class message from that agent is applied on the line. Once nothing
+is waited on, the tracker sends ``SF_FINAL`` with the agents that answered RETURNED. On ``SFR_WAIT``
+(H5) it waits for the owner's release-class message and then sends ``SF_ACQ`` again. On
 ``SFR_VICTIM`` it takes an eviction tracker, which enters the CAM with the victim line, and the way
 stays held by the request tracker. On ``SFR_FULL``, or with no eviction tracker free, it sends
 ``SF_ACQ`` again after a tracker with a way in that set ends.
@@ -321,6 +353,9 @@ taken in the cycle it is offered.
      - ``snp_valid``, ``snp_agent``, ``snp`` (``ckb_hn_snp_t``); ``snp_ready`` per agent
      - one snoop per cycle
    * - ports to trk
+     - ``snp_room`` per agent
+     - the agent's port will take a snoop picked on this value, which the table registers first
+   * - ports to trk
      - ``srsp_valid``, ``srsp`` (``ckb_hn_srsp_t``) per agent
      - every agent's snoop response each cycle, never stalled
    * - trk to ports
@@ -347,6 +382,10 @@ taken in the cycle it is offered.
    * - mem to ports
      - ``dato_valid``, ``dato_agent``, ``dato`` (``ckb_hn_beat_t``); ``dato_ready`` per agent
      - one data beat per cycle
+   * - mem to ports, ports to mem
+     - ``dato_rsv``, ``dato_room`` per agent
+     - a beat picked for the agent in the cycle before, and the agent's port has a credit for a beat
+       picked in this cycle
    * - ports to trk, sf, mem, lock
      - ``down`` per agent
      - link-down work in progress for the agent

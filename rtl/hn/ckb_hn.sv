@@ -172,11 +172,14 @@ module ckb_hn
   // outbound requests per agent
   logic [NumAgents-1:0] snp_req_valid;
   logic [NumAgents-1:0] snp_req_ready;
+  logic [NumAgents-1:0] snp_room;
   logic [NumAgents-1:0][NumRspSrc-1:0] rsp_req_valid;
   ckb_hn_rsp_t [NumAgents-1:0][NumRspSrc-1:0] rsp_req;
   logic [NumAgents-1:0][NumRspSrc-1:0] rsp_req_ready;
   logic [NumAgents-1:0] dato_req_valid;
   logic [NumAgents-1:0] dato_req_ready;
+  logic [NumAgents-1:0] dato_rsv;
+  logic [NumAgents-1:0] dato_room;
 
   // scheduler
   logic adm_acq_valid;
@@ -321,12 +324,15 @@ module ckb_hn
         .snp_valid_i       (snp_req_valid[a]),
         .snp_i             (trk_snp),
         .snp_ready_o       (snp_req_ready[a]),
+        .snp_room_o        (snp_room[a]),
         .rsp_valid_i       (rsp_req_valid[a]),
         .rsp_i             (rsp_req[a]),
         .rsp_ready_o       (rsp_req_ready[a]),
         .dato_valid_i      (dato_req_valid[a]),
         .dato_i            (mem_dato),
         .dato_ready_o      (dato_req_ready[a]),
+        .dato_rsv_i        (dato_rsv[a]),
+        .dato_room_o       (dato_room[a]),
         .fault_o           (port_fault[a]),
         .inj_i             (inj),
         .inj_fire_o        (port_inj_fire[a])
@@ -416,6 +422,7 @@ module ckb_hn
       .snp_agent_o     (trk_snp_agent),
       .snp_o           (trk_snp),
       .snp_ready_i     (snp_req_ready),
+      .snp_room_i      (snp_room),
       .srsp_valid_i    (srsp_valid),
       .srsp_i          (srsp),
       .rsp_valid_o     (trk_rsp_valid),
@@ -531,6 +538,8 @@ module ckb_hn
       .dato_agent_o   (mem_dato_agent),
       .dato_o         (mem_dato),
       .dato_ready_i   (dato_req_ready),
+      .dato_room_i    (dato_room),
+      .dato_rsv_o     (dato_rsv),
       .down_i         (port_down),
       .tick_i         (tick),
       .mem_timeout_i  (cfg.mem_timeout),

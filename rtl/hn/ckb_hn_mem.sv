@@ -84,6 +84,8 @@ module ckb_hn_mem
     output logic         [   AgentW-1:0] dato_agent_o,
     output ckb_hn_beat_t                 dato_o,
     input  logic         [NumAgents-1:0] dato_ready_i,
+    input  logic         [NumAgents-1:0] dato_room_i,
+    output logic         [NumAgents-1:0] dato_rsv_o,
     input  logic         [NumAgents-1:0] down_i,
 
     // SAFETY
@@ -135,6 +137,8 @@ module ckb_hn_mem
       .dato_agent_o   (dato_agent_o),
       .dato_o         (dato_o),
       .dato_ready_i   (dato_ready_i),
+      .dato_room_i    (dato_room_i),
+      .dato_rsv_o     (dato_rsv_o),
       .down_i         (down_i),
       .tick_i         (tick_i),
       .mem_timeout_i  (mem_timeout_i),

@@ -38,6 +38,8 @@ module ckb_hn_mem_rd
     output logic         [   AgentW-1:0] dato_agent_o,
     output ckb_hn_beat_t                 dato_o,
     input  logic         [NumAgents-1:0] dato_ready_i,
+    input  logic         [NumAgents-1:0] dato_room_i,   // a beat picked now has a credit
+    output logic         [NumAgents-1:0] dato_rsv_o,    // the beat picked a cycle ago takes it
     input  logic         [NumAgents-1:0] down_i,
 
     // SAFETY
@@ -95,9 +97,11 @@ module ckb_hn_mem_rd
   end
 
   logic [MaxAgents-1:0] ready_all;
+  logic [MaxAgents-1:0] room_all;
   logic [MaxAgents-1:0] down_all;
 
   assign ready_all = MaxAgents'(dato_ready_i);
+  assign room_all  = MaxAgents'(dato_room_i);
   assign down_all  = MaxAgents'(down_i);
 
   // TRACKER TABLE
@@ -113,11 +117,11 @@ module ckb_hn_mem_rd
   logic [7:0] age_q[NumReqTrk], age_d[NumReqTrk];
   logic [NumReqTrk-1:0] late_q, late_d;
   logic [NumReqTrk-1:0] trk_down;
-  logic [NumReqTrk-1:0] trk_ready;
+  logic [NumReqTrk-1:0] trk_room;
 
   for (genvar t = 0; t < NumReqTrk; t++) begin : g_trk_agent
-    assign trk_down[t]  = down_all[agent_q[t]];
-    assign trk_ready[t] = ready_all[agent_q[t]];
+    assign trk_down[t] = down_all[agent_q[t]];
+    assign trk_room[t] = room_all[agent_q[t]];
   end
 
   // REQUESTS AND AR
@@ -248,8 +252,8 @@ module ckb_hn_mem_rd
   end
 
   // DAT OUT PICK
-  // A beat is picked only while its agent takes beats, and only when the output queue has room
-  // for it after every beat already on the way.
+  // A beat is picked only when its agent's port has a credit left for it, so the output queue
+  // never waits on one agent. The queue's own count still bounds the picks on the way.
   logic [NumReqTrk-1:0] want;
   logic [NumReqTrk-1:0] pick_oh;
   logic [  ReqTrkW-1:0] pick_trk;
@@ -262,7 +266,7 @@ module ckb_hn_mem_rd
   assign slot_free = (slots_q < OutCntW'(OutDepth));
 
   for (genvar t = 0; t < NumReqTrk; t++) begin : g_want
-    assign want[t] = slot_free && busy_q[t] && !trk_down[t] && trk_ready[t] &&
+    assign want[t] = slot_free && busy_q[t] && !trk_down[t] && trk_room[t] &&
         ((arr_q[t][0] && !pick_q[t][0]) || (arr_q[t][1] && pick_q[t][0] && !pick_q[t][1]));
   end
 
@@ -307,6 +311,11 @@ module ckb_hn_mem_rd
   end
 
   assign sel_read = sel_valid_q && !zero_q[sel_trk_q];
+
+  // CREDIT RESERVATION
+  for (genvar a = 0; a < NumAgents; a++) begin : g_rsv
+    assign dato_rsv_o[a] = sel_valid_q && (agent_q[sel_trk_q] == AgentW'(a));
+  end
 
   // Rows with a data parity error from the pins are not checked, so a flip waits for a clean row.
   assign inj_buf_take = inj_i.armed && (inj_i.point == HINJ_RBUF) && !inj_fired_q && sel_read &&
@@ -616,6 +625,10 @@ module ckb_hn_mem_rd
   `CKB_ASSERT(a_slots_range, slots_q <= OutCntW'(OutDepth))
   `CKB_ASSERT(a_out_room, row_valid_q |-> out_push_ready)
   `CKB_ASSERT(a_pick_live, pick_go |-> (busy_q[pick_trk] && !trk_down[pick_trk]))
+  `CKB_ASSERT(a_pick_room, pick_go |-> trk_room[pick_trk])
+  `CKB_ASSERT(a_rsv_onehot, $onehot0(dato_rsv_o))
+  // Every beat at the head is taken at once, or dropped for a down agent
+  `CKB_ASSERT(a_out_never_held, out_valid |-> out_pop)
   `CKB_ASSERT(a_pick_onehot, $onehot0(pick_oh))
   `CKB_ASSERT(a_done_onehot, $onehot0(done_oh))
   `CKB_ASSERT(a_done_busy, done_valid_q |-> !busy_q[done_trk_q])

@@ -31,12 +31,15 @@ module ckb_hn_port_out
     input  logic                         snp_valid_i,
     input  ckb_hn_snp_t                  snp_i,
     output logic                         snp_ready_o,
+    output logic                         snp_room_o,    // a snoop picked now will be taken
     input  logic         [NumRspSrc-1:0] rsp_valid_i,
     input  ckb_hn_rsp_t  [NumRspSrc-1:0] rsp_i,
     output logic         [NumRspSrc-1:0] rsp_ready_o,
     input  logic                         dato_valid_i,
     input  ckb_hn_beat_t                 dato_i,
     output logic                         dato_ready_o,
+    input  logic                         dato_rsv_i,    // a beat for this agent picked a cycle ago
+    output logic                         dato_room_o,   // a beat picked now has a credit
 
     // INJECTION
     input  logic [FlitInjW-1:0] flit_flip_i,
@@ -52,23 +55,28 @@ module ckb_hn_port_out
 );
 
   // SNP
-  logic                                 snp_avail;
-  logic                                 snp_over;
-  logic                                 snp_q_valid;
-  ckb_hn_snp_t                          snp_head;
-  logic                                 snp_push_ready;
-  logic                                 snp_send;
-  logic                                 snp_bypass;
-  logic                                 snp_push;
-  logic                                 snp_pop;
-  ckb_hn_snp_t                          snp_pick;
-  ckb_flit_t                            snp_flit;
-  logic                                 snp_perr;
-  logic        [$clog2(OutDepth+1)-1:0] snp_count;
+  // Twice the answer queues, so that the room's two cycles of lag still let one agent take a
+  // snoop every cycle.
+  localparam int unsigned SnpDepth = 2 * OutDepth;
+  localparam int unsigned SnpCntW = $clog2(SnpDepth + 1);
+
+  logic                      snp_avail;
+  logic                      snp_over;
+  logic                      snp_q_valid;
+  ckb_hn_snp_t               snp_head;
+  logic                      snp_push_ready;
+  logic                      snp_send;
+  logic                      snp_bypass;
+  logic                      snp_push;
+  logic                      snp_pop;
+  ckb_hn_snp_t               snp_pick;
+  ckb_flit_t                 snp_flit;
+  logic                      snp_perr;
+  logic        [SnpCntW-1:0] snp_count;
 
   ckb_fifo #(
       .Width($bits(ckb_hn_snp_t)),
-      .Depth(OutDepth)
+      .Depth(SnpDepth)
   ) u_snp_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -89,6 +97,30 @@ module ckb_hn_port_out
   assign snp_bypass  = snp_send && !snp_q_valid;
   assign snp_push    = up_i && snp_valid_i && snp_push_ready && !snp_bypass;
   assign snp_pick    = snp_q_valid ? snp_head : snp_i;
+
+  // SNP ROOM
+  // The transaction table registers this output before its snoop pick, so a snoop picked on the
+  // room shown in one cycle arrives two cycles later. Room is shown only for a free entry beyond
+  // the snoops that the room of this cycle and the cycle before may still bring.
+  logic [SnpCntW-1:0] snp_free;
+  logic [SnpCntW-1:0] snp_owed;
+  logic               snp_room_q;
+  logic               snp_shown_q;
+
+  assign snp_free = SnpCntW'(SnpDepth) - (snp_count + SnpCntW'(snp_push) - SnpCntW'(snp_pop));
+  assign snp_owed = SnpCntW'(snp_room_o) + SnpCntW'(snp_shown_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snp_room_q  <= 1'b0;
+      snp_shown_q <= 1'b0;
+    end else begin
+      snp_room_q  <= up_i && (snp_free > snp_owed);
+      snp_shown_q <= snp_room_o;
+    end
+  end
+
+  assign snp_room_o = sink_i || snp_room_q;
 
   always_comb begin
     snp_flit      = '0;
@@ -239,6 +271,37 @@ module ckb_hn_port_out
   assign dato_ready_o = sink_i || (up_i && dato_avail);
   assign dato_send    = up_i && dato_avail && dato_valid_i;
 
+  // DAT OUT ROOM
+  // A beat takes its credit when the memory port picks it, so a beat that reaches this port
+  // always finds one, and a beat held back by this agent never blocks the memory port's queue.
+  // The free count sees a pick one cycle after it, and this register is read one cycle later, so
+  // it shows room as the snoop room does.
+  logic dato_crd_q;
+  logic [CrdW-1:0] dato_free_q, dato_free_d;
+  logic dato_room_q;
+
+  always_comb begin
+    dato_free_d = dato_free_q + CrdW'(dato_crd_q && (dato_free_q != CrdW'(CrdMax))) -
+        CrdW'(dato_rsv_i);
+    if (!up_i) begin
+      dato_free_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dato_crd_q  <= 1'b0;
+      dato_free_q <= '0;
+      dato_room_q <= 1'b0;
+    end else begin
+      dato_crd_q  <= dato_crd_i;
+      dato_free_q <= dato_free_d;
+      dato_room_q <= up_i && ((dato_free_d >= CrdW'(2)) || ((dato_free_d != '0) && !dato_room_o));
+    end
+  end
+
+  assign dato_room_o = sink_i || dato_room_q;
+
   always_comb begin
     dato_hdr      = '0;
     dato_hdr.txn  = dato_i.txn;
@@ -290,7 +353,7 @@ module ckb_hn_port_out
   `include "ckb_assert.svh"
   `CKB_ASSERT(a_snp_room, snp_push |-> snp_push_ready)
   `CKB_ASSERT(a_snp_one_way, !(snp_pop && snp_bypass))
-  `CKB_ASSERT(a_snp_count, snp_count <= ($clog2(OutDepth + 1))'(OutDepth))
+  `CKB_ASSERT(a_snp_count, snp_count <= SnpCntW'(SnpDepth))
   `CKB_ASSERT(a_rsp_onehot, $onehot0(rsp_gnt))
   `CKB_ASSERT(a_rsp_room, (rsp_push & ~rsp_push_ready) == '0)
   `CKB_ASSERT(a_rsp_order, (rsp_bypass & rsp_q_valid) == '0)
@@ -298,8 +361,15 @@ module ckb_hn_port_out
   `CKB_ASSERT(a_rsp_valid_up, rsp_valid_o |-> $past(up_i))
   `CKB_ASSERT(a_dato_valid_up, dato_valid_o |-> $past(up_i))
   `CKB_ASSERT(a_sink_not_up, sink_i |-> !up_i)
+  // Room is given only for what the queues and credits can take
+  `CKB_ASSERT(a_snp_reserved, snp_valid_i |-> snp_ready_o)
+  `CKB_ASSERT(a_dato_reserved, (up_i && dato_valid_i) |-> dato_avail)
+  `CKB_ASSERT(a_dato_rsv_free, (up_i && dato_rsv_i) |-> (dato_free_q != '0))
+  `CKB_ASSERT(a_dato_free_range, dato_free_q <= CrdW'(CrdMax))
+  `CKB_COVER(c_snp_room_low, up_i && !snp_room_o)
+  `CKB_COVER(c_dato_room_low, up_i && !dato_room_o && (dato_free_q != '0))
   `CKB_COVER(c_snp_bypass, snp_bypass)
-  `CKB_COVER(c_snp_queue_full, snp_count == ($clog2(OutDepth + 1))'(OutDepth))
+  `CKB_COVER(c_snp_queue_full, snp_count == SnpCntW'(SnpDepth))
   `CKB_COVER(c_rsp_both_wait, up_i && rsp_avail && (rsp_cand == '1))
   `CKB_COVER(c_dato_no_credit, up_i && dato_valid_i && !dato_avail)
   `CKB_COVER(c_sink, sink_i && (snp_valid_i || (rsp_valid_i != '0) || dato_valid_i))

@@ -31,6 +31,7 @@ module ckb_hn_trk
     output logic    [AgentW-1:0] snp_agent_o,
     output ckb_hn_snp_t          snp_o,
     input  logic [NumAgents-1:0] snp_ready_i,
+    input  logic [NumAgents-1:0] snp_room_i,
 
     input logic         [NumAgents-1:0] srsp_valid_i,
     input ckb_hn_srsp_t [NumAgents-1:0] srsp_i,
@@ -66,14 +67,19 @@ module ckb_hn_trk
 
   localparam int unsigned AgentIdxW = (NumAgents > 1) ? $clog2(NumAgents) : 1;
 
-  // LINK-DOWN
+  // LINK-DOWN AND SNOOP ROOM
+  // The ports' snoop room is registered here with the link-down bits, so that the snoop pick
+  // starts from flops of this unit.
   logic [NumAgents-1:0] down_q;
+  logic [NumAgents-1:0] snp_open_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       down_q <= '0;
+      snp_open_q <= '0;
     end else begin
       down_q <= down_i;
+      snp_open_q <= snp_room_i;
     end
   end
 
@@ -169,6 +175,7 @@ module ckb_hn_trk
       .snp_agent_o       (snp_agent_o),
       .snp_o             (snp_o),
       .snp_ready_i       (snp_ready_i),
+      .open_i            (snp_open_q),
       .busy_o            (snp_busy),
       .ret_o             (snp_ret),
       .tick_i            (tick_i),

@@ -33,6 +33,7 @@ module ckb_hn_trk_snp
     output logic    [AgentW-1:0] snp_agent_o,
     output ckb_hn_snp_t          snp_o,
     input  logic [NumAgents-1:0] snp_ready_i,
+    input  logic [NumAgents-1:0] open_i,  // room at the port, registered
 
     output logic [NumTrk-1:0] busy_o,  // snoops to send or answer, or an owner wait
     output logic [NumTrk-1:0][NumAgents-1:0] ret_o,
@@ -97,6 +98,8 @@ module ckb_hn_trk_snp
   assign tag_fault_o = rsp_valid_q & ~rsp_ok & ~down_i;
 
   // SNOOP PICK
+  // Only agents whose port has room are picked, so a snoop held back by one agent's credits
+  // waits in its tracker and never in the shared output slice.
   logic [NumTrk-1:0] pick_req;
   logic [NumTrk-1:0] pick_onehot;
   logic [TagIdxW-1:0] pick_tag;
@@ -109,12 +112,12 @@ module ckb_hn_trk_snp
     always_comb begin
       first_agent[t] = '0;
       for (int a = NumAgents - 1; a >= 0; a--) begin
-        if (todo_q[t][a] && !down_i[a]) begin
+        if (todo_q[t][a] && open_i[a] && !down_i[a]) begin
           first_agent[t] = AgentW'(a);
         end
       end
     end
-    assign pick_req[t] = ((todo_q[t] & ~down_i) != '0) && !quiet_i[t];
+    assign pick_req[t] = ((todo_q[t] & open_i & ~down_i) != '0) && !quiet_i[t];
   end
 
   ckb_rr_arb #(
@@ -251,7 +254,8 @@ module ckb_hn_trk_snp
         wait_d[t] = 1'b0;
       end
 
-      if (out_q[t] == '0) begin
+      // Age counts from the load, so a snoop held for want of room still times out.
+      if ((todo_q[t] | out_q[t]) == '0) begin
         age_d[t] = '0;
       end else if (tick_i && (age_q[t] != '1)) begin
         age_d[t] = age_q[t] + 8'd1;
@@ -294,17 +298,25 @@ module ckb_hn_trk_snp
 
   // TIMEOUT
   // The silent agents of every tracker past the limit are reported once each, until their link
-  // goes down.
+  // goes down. An agent is silent when its snoop is out, or still to send while its port has no
+  // room. A snoop that waits only for its turn at the picker is not the agent's fault.
   logic [NumAgents-1:0] silent;
+  logic [NumAgents-1:0] late_out;
+  logic [NumAgents-1:0] late_todo;
 
   always_comb begin
-    silent = '0;
+    late_out  = '0;
+    late_todo = '0;
     for (int t = 0; t < NumTrk; t++) begin
       if (timeout_on && (age_q[t] >= timeout_i)) begin
-        silent = silent | out_q[t];
+        late_out  = late_out | out_q[t];
+        late_todo = late_todo | todo_q[t];
       end
     end
   end
+
+  // Room is applied once per agent after the merge, which keeps the load on its flops low.
+  assign silent = late_out | (late_todo & ~open_i);
 
   assign tmo_fault_o = silent & ~reported_q & ~down_i;
   assign reported_d  = (reported_q | tmo_fault_o) & ~down_i;
@@ -314,6 +326,17 @@ module ckb_hn_trk_snp
       reported_q <= '0;
     end else begin
       reported_q <= reported_d;
+    end
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic [NumAgents-1:0] todo_any;  // read by a cover only
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    todo_any = '0;
+    for (int t = 0; t < NumTrk; t++) begin
+      todo_any = todo_any | todo_q[t];
     end
   end
 
@@ -327,9 +350,12 @@ module ckb_hn_trk_snp
   `CKB_ASSERT(a_load_tag, load_valid_i |-> (load_tag_i < HnTrkW'(NumTrk)))
   `CKB_ASSERT(a_load_idle, load_valid_i |-> (out_q[TagIdxW'(load_tag_i)] == '0))
   `CKB_ASSERT(a_todo_out_apart, (todo_q & out_q) == '0)
+  `CKB_ASSERT(a_pick_room, pick_take |-> open_i[AgentIdxW'(pick_out.agent)])
   `CKB_COVER(c_timeout, tmo_fault_o != '0)
   `CKB_COVER(c_tag_fault, tag_fault_o != '0)
   `CKB_COVER(c_pending_owner, wait_q != '0)
+  `CKB_COVER(c_pick_passes_full_agent, pick_take && ((todo_any & ~open_i & ~down_i) != '0))
+  `CKB_COVER(c_timeout_before_send, (tmo_fault_o & ~open_i) != '0)
   // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -29,6 +29,7 @@ module tb_hn_trk;
   int sf_lat;
   int sf_ready_pct;
   int snp_ready_pct;
+  int snp_room_pct;  // the agent's port shows room for a snoop
   int rsp_ready_pct;
   int mrd_ready_pct;
   int mwr_ready_pct;
@@ -90,6 +91,7 @@ module tb_hn_trk;
   logic [AgentW-1:0] snp_agent;
   ckb_hn_snp_t snp;
   logic [NA-1:0] snp_ready;
+  logic [NA-1:0] snp_room;
   logic [NA-1:0] srsp_valid;
   ckb_hn_srsp_t [NA-1:0] srsp;
   logic [NA-1:0] rsp_valid;
@@ -138,6 +140,7 @@ module tb_hn_trk;
       .snp_agent_o     (snp_agent),
       .snp_o           (snp),
       .snp_ready_i     (snp_ready),
+      .snp_room_i      (snp_room),
       .srsp_valid_i    (srsp_valid),
       .srsp_i          (srsp),
       .rsp_valid_o     (rsp_valid),
@@ -181,6 +184,7 @@ module tb_hn_trk;
   logic mrd_ready_nx;
   logic mwr_ready_nx;
   logic [NA-1:0] snp_ready_nx;
+  logic [NA-1:0] snp_room_nx;
   logic [NA-1:0] rsp_ready_nx;
   logic [NA-1:0] down_nx;
   logic tick_nx;
@@ -484,6 +488,7 @@ module tb_hn_trk;
     sf_lat = 4;
     sf_ready_pct = 90;
     snp_ready_pct = 90;
+    snp_room_pct = 100;
     rsp_ready_pct = 90;
     mrd_ready_pct = 90;
     mwr_ready_pct = 90;
@@ -721,6 +726,7 @@ module tb_hn_trk;
         ordered_pct = 70;
         sf_ready_pct = 80;
         snp_ready_pct = 70;
+        snp_room_pct = 80;
         rsp_ready_pct = 70;
         mrd_ready_pct = 80;
         mwr_ready_pct = 80;
@@ -2125,6 +2131,7 @@ module tb_hn_trk;
     mwr_ready_nx = chance(mwr_ready_pct);
     for (int a = 0; a < NA; a++) begin
       snp_ready_nx[a] = chance(snp_ready_pct);
+      snp_room_nx[a] = chance(snp_room_pct);
       rsp_ready_nx[a] = !link_down[a] && chance(rsp_ready_pct);
       down_nx[a] = link_down[a];
     end
@@ -2146,6 +2153,7 @@ module tb_hn_trk;
     mrd_ready <= mrd_ready_nx;
     mwr_ready <= mwr_ready_nx;
     snp_ready <= snp_ready_nx;
+    snp_room <= snp_room_nx;
     rsp_ready <= rsp_ready_nx;
     down <= down_nx;
     tick <= tick_nx;
@@ -2188,6 +2196,7 @@ module tb_hn_trk;
     sf_rsp_valid = 1'b0;
     sf_rsp = '0;
     snp_ready = '0;
+    snp_room = '0;
     srsp_valid = '0;
     srsp = '0;
     rsp_ready = '0;
