@@ -20,7 +20,7 @@ package ckb_hn_port_pkg;
   localparam int unsigned AcqDepth = 16;
   localparam int unsigned RelDepth = 16;
   localparam int unsigned LockDepth = 32;
-  localparam int unsigned OutDepth = 2;  // SNP and each RSP source
+  localparam int unsigned OutDepth = 2;  // each RSP source, and half the SNP queue
   localparam int unsigned DatInPairs = DatInCrd / MemBeats;
   localparam int unsigned PairW = $clog2(DatInPairs);
   localparam int unsigned SlotW = PairW + 1;
