@@ -177,6 +177,13 @@ scheduler marks each request whose address is outside the served range, or which
 inside the lock window, with ``range_err``. Both admissions go into registers, and the transaction
 table must take them.
 
+A write-line is also taken only while its agent holds fewer write entries than its write cap. The
+table counts the entries of each agent in registers, from admission until the write-ack leaves, and
+the scheduler adds the write-line in its own register, as it does for the trackers. A write-line
+that waits for its cap stops only its own agent's release class. This cannot deadlock the agent,
+because the entries it holds drain through their memory writes and their write-acks, and these
+wait on nothing but memory and that agent's own RSP credits.
+
 Transaction table
 -----------------
 

@@ -18,9 +18,9 @@ We use four access types:
 - RWC: a read returns the count, and any write clears it, whatever its data and strobes.
 
 An access to an unmapped offset completes with ``PSLVERR``, reads as zero and changes nothing. That
-includes an offset that is not a multiple of 4, the gaps in the map below, and the tracker caps of
-agents that the instance does not have. Reserved bits read as zero and ignore writes. ``pprot_i`` is
-not checked.
+includes an offset that is not a multiple of 4, the gaps in the map below, and the tracker and write
+caps of agents that the instance does not have. Reserved bits read as zero and ignore writes.
+``pprot_i`` is not checked.
 
 Register map
 ~~~~~~~~~~~~
@@ -146,8 +146,14 @@ and the bits of agents that the instance does not have are reserved.
      - RW
      - 0x0000_0020
      - [5:0] request trackers that agent *a* may hold, 0 to 32
+   * - 0x140 + 4 *a*
+     - ``WR_CAP`` of agent *a*
+     - RW
+     - 0x0000_0020
+     - [5:0] write entries that agent *a* may hold, 0 to 32
 
-Offsets 0x02C, 0x044 to 0x04C, 0x064 to 0x0FC and everything from 0x100 + 4 *N* up are unmapped.
+Offsets 0x02C, 0x044 to 0x04C, 0x064 to 0x0FC, 0x100 + 4 *N* to 0x13C and everything from
+0x140 + 4 *N* up are unmapped.
 
 Identification and status
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -197,6 +203,12 @@ Each configuration register is read by the units in the cycle after its write.
   a full-rate read stream of one agent needs about 30 trackers. Lower caps share the trackers out. Lowering a cap below the
   trackers an agent holds takes none of them back, and its next request waits until it holds fewer
   than the new cap.
+- ``WR_CAP`` limits the write entries that one agent holds, from the admission of its write-line
+  until its write-ack leaves. A written value above 32 is stored as 32, and 0 stops the agent's
+  write-lines and the releases queued behind them. Out of reset one agent may hold every write
+  entry, which keeps the bridge's full write rate. Lower caps share the entries out, so that an
+  agent that holds back its write-acks keeps only its own entries. Lowering a cap takes no entry
+  back, as for ``TRK_CAP``.
 - Setting an ``AGENT_OFFLINE`` bit takes that agent's link down as the home's own drop does, and
   keeps it down. Clearing it lets the link come up again through the handshake once the link-down
   work is done.

@@ -5,7 +5,7 @@ import cocotb
 
 from dv.env.hn_ext import HFC, REG, TRK_CAP_BASE, ExtEnv
 from dv.env.hn_scenarios import completed, hot_lines, quiet_cpus, set_mates
-from dv.model.hn_flit import LINE_BYTES, NUM_WAYS, OP_GET_OWN, OP_RD_ONCE, OP_RD_SHARED
+from dv.model.hn_flit import LINE_BYTES, NUM_WAYS, OP_GET_OWN, OP_RD_ONCE, OP_RD_SHARED, OP_RD_UNIQUE
 
 LIMIT_US = 300
 AGENTS = 4
@@ -20,6 +20,8 @@ RESET = {
     "INJ_CTRL": 0, "STALE_COUNT": 0, "EVICT_COUNT": 0, "REFUSE_COUNT": 0, "LOCK_GRANT_COUNT": 0, "LOCK_ERR_COUNT": 0,
 }
 TRK_CAP_RESET = 0x20
+WR_CAP_BASE = 0x140
+WR_CAP_RESET = 0x20
 READ_ONLY = ("ID", "STATUS", "LINK_STATUS", "FAULT_FIRST")
 # Writable bits of each RW register with four agents
 RW_MASK = {"RANGE_BASE": 0x0FFF_FFFF, "RANGE_LIMIT": 0x0FFF_FFFF, "LOCK_BASE": 0x0FFF_FFFF,
@@ -30,8 +32,9 @@ COUNTERS = ("STALE_COUNT", "EVICT_COUNT", "REFUSE_COUNT", "LOCK_GRANT_COUNT", "L
 
 def unmapped_offsets():
     gaps = [0x02C, 0x044, 0x048, 0x04C] + list(range(0x064, 0x100, 4))
-    beyond = list(range(TRK_CAP_BASE + 4 * AGENTS, TRK_CAP_BASE + 4 * 16, 4)) + [0x200, 0x800, 0xFFC]
-    unaligned = [0x001, 0x002, 0x003, 0x011, 0x03E, 0x101]
+    beyond = list(range(TRK_CAP_BASE + 4 * AGENTS, TRK_CAP_BASE + 4 * 16, 4))
+    beyond += list(range(WR_CAP_BASE + 4 * AGENTS, WR_CAP_BASE + 4 * 16, 4)) + [0x180, 0x200, 0x800, 0xFFC]
+    unaligned = [0x001, 0x002, 0x003, 0x011, 0x03E, 0x101, 0x142]
     return gaps + beyond + unaligned
 
 
@@ -112,6 +115,9 @@ async def reset_values(dut):
         got = await env.read(TRK_CAP_BASE + 4 * agent)
         if got != TRK_CAP_RESET:
             wrong.append(f"TRK_CAP of agent {agent} {got:#x}, reset {TRK_CAP_RESET:#x}")
+        got = await env.read(WR_CAP_BASE + 4 * agent)
+        if got != WR_CAP_RESET:
+            wrong.append(f"WR_CAP of agent {agent} {got:#x}, reset {WR_CAP_RESET:#x}")
     assert env.cycle < 200, "reset values read too late to come before the reset walk's end"
     assert not wrong, "reset values: " + "; ".join(wrong)
     await env.wait_links()
@@ -157,6 +163,23 @@ async def read_write_and_strobes(dut):
         got = await env.read(TRK_CAP_BASE + 4 * 3)
         if got != expected:
             wrong.append(f"TRK_CAP of agent 3 wrote {value:#x} read {got:#x}, expected {expected:#x}")
+    # WR_CAP held at 32, and apart from TRK_CAP
+    await env.write(TRK_CAP_BASE + 4 * 2, 7)
+    for value, expected in ((5, 5), (0, 0), (32, 32), (33, 32), (0x3F, 32), (0xFFFF_FFFF, 32), (0x21, 32),
+                            (WR_CAP_RESET, 32)):
+        await env.write(WR_CAP_BASE + 4 * 2, value)
+        got = await env.read(WR_CAP_BASE + 4 * 2)
+        if got != expected:
+            wrong.append(f"WR_CAP of agent 2 wrote {value:#x} read {got:#x}, expected {expected:#x}")
+    await env.write(WR_CAP_BASE + 4 * 1, 3)
+    caps = [await env.read(WR_CAP_BASE + 4 * agent) for agent in range(AGENTS)]
+    if caps != [WR_CAP_RESET, 3, WR_CAP_RESET, WR_CAP_RESET]:
+        wrong.append(f"WR_CAP of the four agents after writes to agents 1 and 2: {caps}")
+    got = await env.read(TRK_CAP_BASE + 4 * 2)
+    if got != 7:
+        wrong.append(f"TRK_CAP of agent 2 {got:#x} after WR_CAP writes, expected 0x7")
+    await env.write(WR_CAP_BASE + 4 * 1, WR_CAP_RESET)
+    await env.write(TRK_CAP_BASE + 4 * 2, TRK_CAP_RESET)
     # INJ_CTRL without an arm
     await env.write(REG["INJ_CTRL"], 0x0F01_FF0F)
     got = await env.reg("INJ_CTRL")
@@ -196,6 +219,8 @@ async def slverr_on_unmapped_and_read_only(dut):
     assert not changed, f"registers changed by unmapped or read-only writes: {changed}"
     caps = [await env.read(TRK_CAP_BASE + 4 * agent) for agent in range(AGENTS)]
     assert caps == [TRK_CAP_RESET] * AGENTS, f"TRK_CAP changed by writes past the last agent: {caps}"
+    caps = [await env.read(WR_CAP_BASE + 4 * agent) for agent in range(AGENTS)]
+    assert caps == [WR_CAP_RESET] * AGENTS, f"WR_CAP changed by writes past the last agent: {caps}"
     assert not wrong, "; ".join(wrong[:12])
     await env.finish()
 
@@ -377,6 +402,58 @@ async def tracker_cap(dut):
     await env.finish()
 
 
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def write_cap(dut):
+    """WR_CAP limits the write entries of one agent, 0 stops its write-lines, and the other agents are not limited."""
+    env = ExtEnv(dut, seed=99, latency=150, mem_valid_stall=0.0, mem_ready_stall=0.0)
+    await env.start()
+    quiet_cpus(env)
+    cpu1, cpu2 = env.cpu(1), env.cpu(2)
+    lines = {1: hot_lines(6, base=0x5C_4000), 2: hot_lines(6, base=0x5D_4000)}
+
+    async def own(cpu, owned):
+        count = len(cpu.completed)
+        for line in owned:
+            assert cpu.request(OP_RD_UNIQUE, line)
+        await env.wait_for(lambda: len(cpu.completed) >= count + len(owned), 3000,
+                           f"agent {cpu.index} owns {len(owned)} lines")
+
+    def open_writes(owned):
+        return sum(1 for line, _ in env.memory.aws.values() if line in owned)
+
+    await own(cpu1, lines[1])
+    await own(cpu2, lines[2])
+    await env.write(WR_CAP_BASE + 4 * 1, 2)
+    peak = {1: 0, 2: 0}
+    for line in lines[1]:
+        cpu1.write_back(line)
+    for line in lines[2]:
+        cpu2.write_back(line)
+    for _ in range(3000):
+        for a in peak:
+            peak[a] = max(peak[a], open_writes(lines[a]))
+        if not cpu1.wr_pending and not cpu2.wr_pending:
+            break
+        await env.step()
+    assert not cpu1.wr_pending and not cpu2.wr_pending, "write-backs under a write cap never finished"
+    dut._log.info("most memory writes open at once: agent 1 (cap 2) %d, agent 2 (cap 32) %d", peak[1], peak[2])
+    assert peak[1] == 2, f"agent 1 with WR_CAP 2 had {peak[1]} memory writes open at once"
+    assert peak[2] > 2, f"agent 2 was limited too ({peak[2]} writes at once)"
+    # Cap of zero
+    await env.write(WR_CAP_BASE + 4 * 1, 0)
+    line = hot_lines(1, base=0x5E_4000)[0]
+    await own(cpu1, [line])
+    before = env.memory.line(line)
+    cpu1.write_back(line)
+    await env.cycles(400)
+    assert cpu1.wr_pending and env.memory.line(line) == before, "a write-line went on with WR_CAP 0"
+    await env.write(WR_CAP_BASE + 4 * 1, 1)
+    await env.wait_for(lambda: not cpu1.wr_pending, 2000, "agent 1's write-line with WR_CAP 1")
+    assert env.memory.line(line) != before, "the write-line under WR_CAP 1 left memory unchanged"
+    await env.write(WR_CAP_BASE + 4 * 1, WR_CAP_RESET)
+    await env.finish()
+
+
 # HEADER AGAINST THE MAP
 @cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
 async def header_offsets(dut):
@@ -385,7 +462,7 @@ async def header_offsets(dut):
     table = spec_map()
     wrong = []
     for name, (offset, _, _) in table.items():
-        if name.startswith("TRK_CAP"):
+        if name.startswith(("TRK_CAP", "WR_CAP")):
             continue
         value = defines.get(f"CKB_HN_REG_{name}")
         if value is None or value != int(offset.replace("_", ""), 16):
@@ -393,23 +470,30 @@ async def header_offsets(dut):
         if REG.get(name) != int(offset, 16):
             wrong.append(f"{name}: testbench offset {REG.get(name)}, map {offset}")
     named = {name[len("CKB_HN_REG_"):] for name in defines if name.startswith("CKB_HN_REG_")}
-    extra = named - set(table) - {"TRK_CAP_BASE", "TRK_CAP_STRIDE"}
+    per_agent = {"TRK_CAP_BASE", "TRK_CAP_STRIDE", "WR_CAP_BASE", "WR_CAP_STRIDE"}
+    extra = named - set(table) - per_agent
     if not any(name.startswith("TRK_CAP") for name in table):
         wrong.append("no TRK_CAP row in the map")
+    if not any(name.startswith("WR_CAP") for name in table):
+        wrong.append("no WR_CAP row in the map")
     if extra:
         wrong.append(f"header offsets not in the map: {sorted(extra)}")
     if defines.get("CKB_HN_REG_TRK_CAP_BASE") != TRK_CAP_BASE or defines.get("CKB_HN_REG_TRK_CAP_STRIDE") != 4:
         wrong.append("TRK_CAP base or stride differ from 0x100 + 4 a")
+    if defines.get("CKB_HN_REG_WR_CAP_BASE") != WR_CAP_BASE or defines.get("CKB_HN_REG_WR_CAP_STRIDE") != 4:
+        wrong.append("WR_CAP base or stride differ from 0x140 + 4 a")
     for name, reset in RESET.items():
         macro = f"CKB_HN_{name}_RESET"
         if macro in defines and defines[macro] != reset:
             wrong.append(f"{macro} {defines[macro]:#x}, map reset {reset:#x}")
     if defines.get("CKB_HN_TRK_CAP_RESET") != TRK_CAP_RESET:
         wrong.append("CKB_HN_TRK_CAP_RESET differs from the map")
+    if defines.get("CKB_HN_WR_CAP_RESET") != WR_CAP_RESET:
+        wrong.append("CKB_HN_WR_CAP_RESET differs from the map")
     assert not wrong, "; ".join(wrong)
     env = ExtEnv(dut, seed=98)
     await env.start(wait_links=False)
-    for name in sorted(named - {"TRK_CAP_BASE", "TRK_CAP_STRIDE"}):
+    for name in sorted(named - per_agent):
         record = await env.access(defines[f"CKB_HN_REG_{name}"])
         if record["slverr"]:
             wrong.append(f"header offset {name} answers PSLVERR")
@@ -417,6 +501,9 @@ async def header_offsets(dut):
         record = await env.access(defines["CKB_HN_REG_TRK_CAP_BASE"] + agent * defines["CKB_HN_REG_TRK_CAP_STRIDE"])
         if record["slverr"] or record["rdata"] != TRK_CAP_RESET:
             wrong.append(f"TRK_CAP of agent {agent} at the header's offset: {record}")
+        record = await env.access(defines["CKB_HN_REG_WR_CAP_BASE"] + agent * defines["CKB_HN_REG_WR_CAP_STRIDE"])
+        if record["slverr"] or record["rdata"] != WR_CAP_RESET:
+            wrong.append(f"WR_CAP of agent {agent} at the header's offset: {record}")
     assert not wrong, "; ".join(wrong)
     await env.wait_links()
     await env.finish()

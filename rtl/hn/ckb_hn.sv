@@ -197,6 +197,7 @@ module ckb_hn
   logic [NumAgents-1:0][ReqTrkW:0] trk_count;
   logic wr_free;
   logic [WrEntW-1:0] wr_free_entry;
+  logic [NumAgents-1:0][WrEntW:0] wr_count;
   logic sf_req_valid;
   ckb_hn_sf_req_t sf_req;
   logic sf_req_ready;
@@ -258,6 +259,7 @@ module ckb_hn
   // safety and registers
   ckb_hn_cfg_t cfg;
   logic [NumAgents-1:0][ReqTrkW:0] trk_cap;
+  logic [NumAgents-1:0][WrEntW:0] wr_cap;
   logic [NumAgents-1:0] offline;
   logic tick;
   ckb_hn_inj_t inj;
@@ -385,6 +387,8 @@ module ckb_hn
       .trk_count_i     (trk_count),
       .wr_free_i       (wr_free),
       .wr_free_entry_i (wr_free_entry),
+      .wr_cap_i        (wr_cap),
+      .wr_count_i      (wr_count),
       .adm_acq_valid_o (adm_acq_valid),
       .adm_acq_o       (adm_acq),
       .adm_rel_valid_o (adm_rel_valid),
@@ -412,6 +416,7 @@ module ckb_hn
       .trk_count_o     (trk_count),
       .wr_free_o       (wr_free),
       .wr_free_entry_o (wr_free_entry),
+      .wr_count_o      (wr_count),
       .sf_req_valid_o  (sf_req_valid),
       .sf_req_o        (sf_req),
       .sf_req_ready_i  (sf_req_ready),
@@ -614,6 +619,7 @@ module ckb_hn
       .pslverr_o       (pslverr_o),
       .cfg_o           (cfg),
       .trk_cap_o       (trk_cap),
+      .wr_cap_o        (wr_cap),
       .offline_o       (offline),
       .up_i            (port_up),
       .down_i          (port_down),

@@ -24,13 +24,15 @@ module ckb_hn_arb
 
     // CONFIGURATION AND TABLE STATE
     // verilator lint_off UNUSEDSIGNAL
-    input ckb_hn_cfg_t                            cfg_i,           // range and lock window only
+    input ckb_hn_cfg_t                            cfg_i,            // range and lock window only
     // verilator lint_on UNUSEDSIGNAL
     input logic        [NumAgents-1:0][ReqTrkW:0] trk_cap_i,
     input logic        [    ReqTrkW:0]            trk_free_i,
     input logic        [NumAgents-1:0][ReqTrkW:0] trk_count_i,
     input logic                                   wr_free_i,
     input logic        [   WrEntW-1:0]            wr_free_entry_i,
+    input logic        [NumAgents-1:0][ WrEntW:0] wr_cap_i,
+    input logic        [NumAgents-1:0][ WrEntW:0] wr_count_i,
 
     // ADMISSIONS
     output logic                     adm_acq_valid_o,
@@ -52,6 +54,7 @@ module ckb_hn_arb
 
   localparam int unsigned IdxW = (NumAgents > 1) ? $clog2(NumAgents) : 1;
   localparam int unsigned CapW = ReqTrkW + 2;  // count plus two without overflow
+  localparam int unsigned WrCapW = WrEntW + 1;  // count plus one without overflow
 
   // RANGE CLASSIFICATION
   // Each head is classified beside the pick, so the compares stay off the rotation's path.
@@ -180,26 +183,57 @@ module ckb_hn_arb
 
   // RELEASE CLASS
   // A write-line needs a free write entry, and none is taken right after a write-line, because
-  // the table's free entry does not yet show that admission.
-  logic                        adm_rel_valid_q;
-  ckb_hn_req_t                 adm_rel_q;
-  logic        [   WrEntW-1:0] adm_rel_entry_q;
-  logic                        adm_wl_q;
-  logic                        wl_ok;
-  logic        [NumAgents-1:0] is_wl;
-  logic        [NumAgents-1:0] rel_req;
-  logic        [NumAgents-1:0] rel_gnt;
-  logic        [     IdxW-1:0] rel_gnt_idx;
-  logic                        rel_gnt_valid;
-  ckb_hn_req_t                 rel_pick;
-  logic                        rel_pick_err;
-  logic                        rel_pick_wl;
+  // the table's free entry does not yet show that admission. It also needs its agent below that
+  // agent's write cap.
+  logic                                    adm_rel_valid_q;
+  ckb_hn_req_t                             adm_rel_q;
+  logic        [   WrEntW-1:0]             adm_rel_entry_q;
+  logic                                    adm_wl_q;
+  logic                                    wl_ok;
+  logic        [NumAgents-1:0]             is_wl;
+  logic        [NumAgents-1:0]             rel_req;
+  logic        [NumAgents-1:0]             rel_gnt;
+  logic        [     IdxW-1:0]             rel_gnt_idx;
+  logic                                    rel_gnt_valid;
+  ckb_hn_req_t                             rel_pick;
+  logic                                    rel_pick_err;
+  logic                                    rel_pick_wl;
+
+  logic        [NumAgents-1:0]             wr_cap_ok_q;
+  logic        [NumAgents-1:0]             wr_cap_ok_d;
+  logic        [NumAgents-1:0][WrCapW-1:0] wr_held;
+  logic        [NumAgents-1:0][WrCapW-1:0] wr_limit;
+  logic        [NumAgents-1:0]             wl_prior;
+  logic        [NumAgents-1:0]             wl_granted;
 
   assign wl_ok = wr_free_i && !adm_wl_q;
 
   for (genvar a = 0; a < NumAgents; a++) begin : g_rel
-    assign is_wl[a]   = (rel_i[a].kind == KIND_WR_LINE);
-    assign rel_req[a] = up_i[a] && rel_valid_i[a] && rel_room_i && (!is_wl[a] || wl_ok);
+    assign is_wl[a] = (rel_i[a].kind == KIND_WR_LINE);
+    assign rel_req[a] = up_i[a] && rel_valid_i[a] && rel_room_i &&
+                        (!is_wl[a] || (wl_ok && wr_cap_ok_q[a]));
+  end
+
+  // Write caps, checked as the tracker caps are. Write-lines are never granted in two cycles in a
+  // row, so at most one of the write-line in the register and the one granted now is counted.
+  for (genvar a = 0; a < NumAgents; a++) begin : g_wr_cap
+    logic [1:0] below;  // count plus 0 or 1 is below the cap
+
+    assign wr_held[a] = WrCapW'(wr_count_i[a]);
+    assign wr_limit[a] = WrCapW'(wr_cap_i[a]);
+    assign below[0] = (wr_held[a] < wr_limit[a]);
+    assign below[1] = (wr_held[a] + WrCapW'(1) < wr_limit[a]);
+    assign wl_prior[a] = adm_wl_q && (adm_rel_q.agent == AgentW'(a));
+    assign wl_granted[a] = rel_gnt[a] && is_wl[a];
+    assign wr_cap_ok_d[a] = (wl_prior[a] || wl_granted[a]) ? below[1] : below[0];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_cap_ok_q <= '0;
+    end else begin
+      wr_cap_ok_q <= wr_cap_ok_d;
+    end
   end
 
   ckb_rr_arb #(
@@ -374,6 +408,12 @@ module ckb_hn_arb
   `CKB_ASSERT(a_acq_needs_tracker, acq_gnt_valid |-> (trk_free_i != '0))
   `CKB_ASSERT(a_wl_needs_entry, (rel_gnt_valid && rel_pick_wl) |-> wr_free_i)
   `CKB_ASSERT(a_wl_spacing, adm_wl_q |-> !(rel_gnt_valid && rel_pick_wl))
+  // The table's count and the write-line in the register stay below the cap of a cycle earlier
+  for (genvar a = 0; a < NumAgents; a++) begin : g_wr_cap_checks
+    `CKB_ASSERT(a_wl_below_cap,
+                wl_granted[a] |-> ((wr_held[a] + WrCapW'(wl_prior[a])) < $past(wr_limit[a])))
+    `CKB_ASSERT(a_wl_count_max, wr_count_i[a] <= (WrEntW + 1)'(NumWrEnt))
+  end
   `CKB_ASSERT(a_acq_agent, acq_gnt_valid |-> (acq_pick.agent == AgentW'(acq_gnt_idx)))
   `CKB_ASSERT(a_rel_agent, rel_gnt_valid |-> (rel_pick.agent == AgentW'(rel_gnt_idx)))
   `CKB_ASSERT(a_lock_agent, lock_gnt_valid |-> (lock_pick.agent == AgentW'(lock_gnt_idx)))
@@ -389,6 +429,7 @@ module ckb_hn_arb
   `CKB_COVER(c_inflight_counted,
              adm_acq_valid_q && (trk_free_i == (ReqTrkW + 1)'(1)) && ((up_i & acq_valid_i) != '0))
   `CKB_COVER(c_wl_held_back, adm_wl_q && ((up_i & rel_valid_i & is_wl) != '0))
+  `CKB_COVER(c_wr_cap_limits, wl_ok && ((up_i & rel_valid_i & is_wl & ~wr_cap_ok_q) != '0))
   `CKB_COVER(c_range_both, range_event == 2'b11)
   `CKB_COVER(c_lock_stalled, lock_msg_valid_o && !lock_msg_ready_i)
   // verilator lint_on SYNCASYNCNET

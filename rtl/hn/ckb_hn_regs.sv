@@ -24,6 +24,7 @@ module ckb_hn_regs
     // CONFIGURATION
     output ckb_hn_cfg_t                            cfg_o,
     output logic        [NumAgents-1:0][ReqTrkW:0] trk_cap_o,
+    output logic        [NumAgents-1:0][ WrEntW:0] wr_cap_o,
     output logic        [NumAgents-1:0]            offline_o,
 
     // STATUS
@@ -44,7 +45,7 @@ module ckb_hn_regs
 );
 
   localparam int unsigned RegAddrW = 12;
-  localparam int unsigned TrkCapBlockW = AgentW + 2;  // address bits inside the cap block
+  localparam int unsigned CapBlockW = AgentW + 2;  // address bits inside a cap block
   localparam int unsigned NumCounters = 5;
   localparam int unsigned IndexW = AgentW;
 
@@ -77,7 +78,8 @@ module ckb_hn_regs
     SEL_FAULT_FIRST,
     SEL_INJ_CTRL,
     SEL_COUNT,
-    SEL_TRK_CAP
+    SEL_TRK_CAP,
+    SEL_WR_CAP
   } reg_sel_e;
 
   typedef enum logic [2:0] {
@@ -99,6 +101,10 @@ module ckb_hn_regs
 
   function automatic logic [HnTrkCapW-1:0] cap_clamp(input logic [HnTrkCapW-1:0] value);
     return (value > HnTrkCapMax) ? HnTrkCapMax : value;
+  endfunction
+
+  function automatic logic [HnWrCapW-1:0] wr_cap_clamp(input logic [HnWrCapW-1:0] value);
+    return (value > HnWrCapMax) ? HnWrCapMax : value;
   endfunction
 
   // DECODE
@@ -160,11 +166,16 @@ module ckb_hn_regs
       default: sel_d = SEL_NONE;
     endcase
 
-    // Tracker caps, one word per agent present
-    if ((offset[RegAddrW-1:TrkCapBlockW] == HnRegTrkCapBase[RegAddrW-1:TrkCapBlockW]) &&
-        (offset[1:0] == 2'b00) && (32'(offset[TrkCapBlockW-1:2]) < NumAgents)) begin
+    // Tracker and write-entry caps, one word per agent present
+    if ((offset[RegAddrW-1:CapBlockW] == HnRegTrkCapBase[RegAddrW-1:CapBlockW]) &&
+        (offset[1:0] == 2'b00) && (32'(offset[CapBlockW-1:2]) < NumAgents)) begin
       sel_d   = SEL_TRK_CAP;
-      index_d = offset[TrkCapBlockW-1:2];
+      index_d = offset[CapBlockW-1:2];
+    end
+    if ((offset[RegAddrW-1:CapBlockW] == HnRegWrCapBase[RegAddrW-1:CapBlockW]) &&
+        (offset[1:0] == 2'b00) && (32'(offset[CapBlockW-1:2]) < NumAgents)) begin
+      sel_d   = SEL_WR_CAP;
+      index_d = offset[CapBlockW-1:2];
     end
   end
 
@@ -176,6 +187,7 @@ module ckb_hn_regs
   // REGISTERS
   ckb_hn_cfg_t cfg_q, cfg_d;
   logic [NumAgents-1:0][HnTrkCapW-1:0] trk_cap_q, trk_cap_d;
+  logic [NumAgents-1:0][HnWrCapW-1:0] wr_cap_q, wr_cap_d;
   logic [NumAgents-1:0] offline_q, offline_d;
   logic [HnNumFaultCodes-1:0] promote_q, promote_d;
   logic [HnNumFaultCodes-1:0] irq_en_q, irq_en_d;
@@ -247,6 +259,13 @@ module ckb_hn_regs
           end
         end
       end
+      SEL_WR_CAP: begin
+        for (int unsigned a = 0; a < NumAgents; a++) begin
+          if (index_q == IndexW'(a)) begin
+            read_word[HnWrCapW-1:0] = wr_cap_q[a];
+          end
+        end
+      end
       default: read_word = '0;
     endcase
   end
@@ -296,6 +315,13 @@ module ckb_hn_regs
           end
         end
       end
+      SEL_WR_CAP: begin
+        for (int unsigned a = 0; a < NumAgents; a++) begin
+          if (index_q == IndexW'(a)) begin
+            write_old[HnWrCapW-1:0] = wr_cap_q[a];
+          end
+        end
+      end
       default: write_old = '0;
     endcase
   end
@@ -305,6 +331,7 @@ module ckb_hn_regs
   always_comb begin
     cfg_d = cfg_q;
     trk_cap_d = trk_cap_q;
+    wr_cap_d = wr_cap_q;
     offline_d = offline_q;
     promote_d = promote_q;
     irq_en_d = irq_en_q;
@@ -346,6 +373,13 @@ module ckb_hn_regs
             end
           end
         end
+        SEL_WR_CAP: begin
+          for (int unsigned a = 0; a < NumAgents; a++) begin
+            if (index_q == IndexW'(a)) begin
+              wr_cap_d[a] = wr_cap_clamp(merged[HnWrCapW-1:0]);
+            end
+          end
+        end
         default: begin
         end
       endcase
@@ -378,6 +412,7 @@ module ckb_hn_regs
     if (!rst_ni) begin
       cfg_q <= CfgReset;
       trk_cap_q <= {NumAgents{HnTrkCapReset}};
+      wr_cap_q <= {NumAgents{HnWrCapReset}};
       offline_q <= HnAgentOfflineReset[NumAgents-1:0];
       promote_q <= HnFaultPromoteReset;
       irq_en_q <= HnFaultIrqEnReset;
@@ -392,6 +427,7 @@ module ckb_hn_regs
     end else begin
       cfg_q <= cfg_d;
       trk_cap_q <= trk_cap_d;
+      wr_cap_q <= wr_cap_d;
       offline_q <= offline_d;
       promote_q <= promote_d;
       irq_en_q <= irq_en_d;
@@ -414,6 +450,7 @@ module ckb_hn_regs
   assign pslverr_o = pslverr_q;
   assign cfg_o = cfg_q;
   assign trk_cap_o = trk_cap_q;
+  assign wr_cap_o = wr_cap_q;
   assign offline_o = offline_q;
   assign log_ctl_o.status_clr = status_clr_q;
   assign log_ctl_o.promote = promote_q;
@@ -435,6 +472,7 @@ module ckb_hn_regs
   `CKB_ASSERT(a_clear_single_cycle, (status_clr_q != '0) |=> (status_clr_q == '0))
   for (genvar a = 0; a < NumAgents; a++) begin : g_cap_checks
     `CKB_ASSERT(a_cap_range, trk_cap_q[a] <= HnTrkCapMax)
+    `CKB_ASSERT(a_wr_cap_range, wr_cap_q[a] <= HnWrCapMax)
   end
   for (genvar c = 0; c < NumCounters; c++) begin : g_count_checks
     `CKB_ASSERT(a_count_monotonic, !$past(count_clr[c]) |-> (count_q[c] >= $past(count_q[c])))
@@ -446,6 +484,8 @@ module ckb_hn_regs
   `CKB_COVER(c_count_saturates, count_event[CNT_STALE] && (count_q[CNT_STALE] == '1))
   `CKB_COVER(c_cap_clamped,
              write_commit && (sel_q == SEL_TRK_CAP) && (merged[HnTrkCapW-1:0] > HnTrkCapMax))
+  `CKB_COVER(c_wr_cap_clamped,
+             write_commit && (sel_q == SEL_WR_CAP) && (merged[HnWrCapW-1:0] > HnWrCapMax))
   `CKB_COVER(c_write_error, access && pslverr_q)
   // verilator lint_on SYNCASYNCNET
 

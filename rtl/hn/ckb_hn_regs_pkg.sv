@@ -28,6 +28,8 @@ package ckb_hn_regs_pkg;
   localparam logic [11:0] HnRegLockErrCount = 12'h060;
   localparam logic [11:0] HnRegTrkCapBase = 12'h100;  // plus agent times HnRegTrkCapStride
   localparam logic [11:0] HnRegTrkCapStride = 12'h004;
+  localparam logic [11:0] HnRegWrCapBase = 12'h140;  // plus agent times HnRegWrCapStride
+  localparam logic [11:0] HnRegWrCapStride = 12'h004;
 
   localparam logic [15:0] HnIdMagic = 16'hCB20;
   localparam logic [7:0] HnIdVersion = 8'h01;
@@ -51,6 +53,7 @@ package ckb_hn_regs_pkg;
 
   // WIDTHS
   localparam int unsigned HnTrkCapW = ReqTrkW + 1;
+  localparam int unsigned HnWrCapW = WrEntW + 1;
   localparam int unsigned HnTimeoutW = 8;
   localparam int unsigned HnTickDivW = 16;
   localparam int unsigned HnInjPointW = 4;
@@ -61,6 +64,8 @@ package ckb_hn_regs_pkg;
   // RESET VALUES NOT GIVEN BY CKB_HN_PKG
   localparam logic [HnTrkCapW-1:0] HnTrkCapReset = 6'd32;
   localparam logic [HnTrkCapW-1:0] HnTrkCapMax = 6'd32;  // larger writes store this
+  localparam logic [HnWrCapW-1:0] HnWrCapReset = 6'd32;
+  localparam logic [HnWrCapW-1:0] HnWrCapMax = 6'd32;  // larger writes store this
   localparam logic [31:0] HnFaultPromoteReset = 32'h0000_0000;
   localparam logic [31:0] HnFaultIrqEnReset = 32'hFFFF_FFFF;
   localparam logic [31:0] HnAgentOfflineReset = 32'h0000_0000;

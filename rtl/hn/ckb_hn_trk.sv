@@ -19,6 +19,7 @@ module ckb_hn_trk
     output logic [NumAgents-1:0][ReqTrkW:0] trk_count_o,
     output logic wr_free_o,
     output logic [WrEntW-1:0] wr_free_entry_o,
+    output logic [NumAgents-1:0][WrEntW:0] wr_count_o,
 
     output logic           sf_req_valid_o,
     output ckb_hn_sf_req_t sf_req_o,
@@ -68,8 +69,8 @@ module ckb_hn_trk
   localparam int unsigned AgentIdxW = (NumAgents > 1) ? $clog2(NumAgents) : 1;
 
   // LINK-DOWN AND SNOOP ROOM
-  // The ports' snoop room is registered here with the link-down bits, so that the snoop pick
-  // starts from flops of this unit.
+  // The ports' snoop room is registered here, so that the snoop pick starts from flops of this
+  // unit.
   logic [NumAgents-1:0] down_q;
   logic [NumAgents-1:0] snp_open_q;
 
@@ -206,6 +207,7 @@ module ckb_hn_trk
       .wr_free_o       (wr_free_o),
       .wr_free_entry_o (wr_free_entry_o),
       .rel_room_o      (rel_room_o),
+      .wr_count_o      (wr_count_o),
       .op_valid_o      (wr_op_valid),
       .op_o            (wr_op),
       .op_take_i       (wr_op_take),

@@ -11,13 +11,15 @@ module ckb_hn_trk_wr
 
     input logic [NumAgents-1:0] down_i,
 
-    input logic              adm_valid_i,
-    input ckb_hn_req_t       adm_i,
-    input logic [WrEntW-1:0] adm_entry_i,
+    input logic                     adm_valid_i,
+    input ckb_hn_req_t              adm_i,
+    input logic        [WrEntW-1:0] adm_entry_i,
 
     output logic              wr_free_o,
     output logic [WrEntW-1:0] wr_free_entry_o,
     output logic              rel_room_o,
+
+    output logic [NumAgents-1:0][WrEntW:0] wr_count_o,  // write entries held per agent
 
     // SF_REL offer and the results of SF_REL
     output logic           op_valid_o,
@@ -25,7 +27,7 @@ module ckb_hn_trk_wr
     input  logic           op_take_i,
     input  logic           sf_rsp_valid_i,
     // verilator lint_off UNUSEDSIGNAL
-    input  ckb_hn_sf_rsp_t sf_rsp_i,  // only the kind of result and the parity error
+    input  ckb_hn_sf_rsp_t sf_rsp_i,        // only the kind of result and the parity error
     // verilator lint_on UNUSEDSIGNAL
 
     output logic              mwr_valid_o,
@@ -38,10 +40,10 @@ module ckb_hn_trk_wr
     input  logic [LineAddrW-1:0] chk_laddr_i,
     output logic                 chk_block_o,
 
-    input  logic [NumAgents-1:0] room_i,
-    output logic                 ack_valid_o,
-    output logic [   AgentW-1:0] ack_agent_o,
-    output ckb_hn_rsp_t          ack_o,
+    input  logic        [NumAgents-1:0] room_i,
+    output logic                        ack_valid_o,
+    output logic        [   AgentW-1:0] ack_agent_o,
+    output ckb_hn_rsp_t                 ack_o,
 
     output logic              stale_valid_o,
     output logic [AgentW-1:0] stale_agent_o,
@@ -187,9 +189,9 @@ module ckb_hn_trk_wr
       mdone_q <= '0;
       mwr_valid_q <= 1'b0;
     end else begin
-      mpush_q <= mpush_q + (WrEntW + 1)'(mpush);
+      mpush_q  <= mpush_q + (WrEntW + 1)'(mpush);
       missue_q <= missue_q + (WrEntW + 1)'(mload);
-      mdone_q <= mdone_q + (WrEntW + 1)'(mwr_done_valid_i);
+      mdone_q  <= mdone_q + (WrEntW + 1)'(mwr_done_valid_i);
       if (mload) begin
         mwr_valid_q <= 1'b1;
       end else if (mwr_ready_i) begin
@@ -205,9 +207,9 @@ module ckb_hn_trk_wr
     if (mload) begin
       mwr_q.entry <= missue_entry;
       mwr_q.laddr <= ent_laddr_q[missue_entry];
-      mwr_q.apar <= ent_apar_q[missue_entry];
-      mwr_q.mask <= ent_mask_q[missue_entry];
-      mwr_q.skip <= ent_skip_q[missue_entry];
+      mwr_q.apar  <= ent_apar_q[missue_entry];
+      mwr_q.mask  <= ent_mask_q[missue_entry];
+      mwr_q.skip  <= ent_skip_q[missue_entry];
     end
   end
 
@@ -232,8 +234,8 @@ module ckb_hn_trk_wr
 
   for (genvar a = 0; a < NumAgents; a++) begin : g_ack_ready
     assign ack_ready[a] = lvalid_q[a] && (st_q[lhead_q[a]] == WE_ACK);
-    assign ack_drop[a] = ent_drop_q[lhead_q[a]] || down_i[a];
-    assign ack_req[a] = ack_ready[a] && (ack_drop[a] || room_i[a]);
+    assign ack_drop[a]  = ent_drop_q[lhead_q[a]] || down_i[a];
+    assign ack_req[a]   = ack_ready[a] && (ack_drop[a] || room_i[a]);
   end
 
   ckb_rr_arb #(
@@ -264,11 +266,11 @@ module ckb_hn_trk_wr
   end
 
   always_comb begin
-    lhead_d = lhead_q;
-    ltail_d = ltail_q;
+    lhead_d  = lhead_q;
+    ltail_d  = ltail_q;
     lvalid_d = lvalid_q;
-    next_we = 1'b0;
-    next_at = '0;
+    next_we  = 1'b0;
+    next_at  = '0;
     for (int unsigned a = 0; a < NumAgents; a++) begin
       logic append;
       logic pop;
@@ -276,8 +278,8 @@ module ckb_hn_trk_wr
       pop = ack_any && ack_onehot[a];
       if (!lvalid_q[a]) begin
         if (append) begin
-          lhead_d[a] = adm_entry_i;
-          ltail_d[a] = adm_entry_i;
+          lhead_d[a]  = adm_entry_i;
+          ltail_d[a]  = adm_entry_i;
           lvalid_d[a] = 1'b1;
         end
       end else if (pop && (lhead_q[a] == ltail_q[a])) begin
@@ -363,11 +365,11 @@ module ckb_hn_trk_wr
 
   always_comb begin
     free_entry_d = '0;
-    free_any_d = 1'b0;
+    free_any_d   = 1'b0;
     for (int e = NumWrEnt - 1; e >= 0; e--) begin
       if (!busy_d[e]) begin
         free_entry_d = WrEntW'(e);
-        free_any_d = 1'b1;
+        free_any_d   = 1'b1;
       end
     end
   end
@@ -416,6 +418,30 @@ module ckb_hn_trk_wr
   assign wr_free_o = wr_free_q;
   assign wr_free_entry_o = wr_free_entry_q;
 
+  // ENTRIES HELD PER AGENT
+  // An entry is counted from its admission until its write-ack leaves, dropped acks included.
+  logic [NumAgents-1:0][WrEntW:0] held_q, held_d;
+  logic [NumAgents-1:0] held_take;
+  logic [NumAgents-1:0] held_give;
+
+  always_comb begin
+    for (int unsigned a = 0; a < NumAgents; a++) begin
+      held_take[a] = adm_wl && (adm_i.agent == AgentW'(a));
+      held_give[a] = ack_any && ack_onehot[a];
+      held_d[a] = held_q[a] + (WrEntW + 1)'(held_take[a]) - (WrEntW + 1)'(held_give[a]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      held_q <= held_d;
+    end
+  end
+
+  assign wr_count_o = held_q;
+
   // LINE CHECK
   always_comb begin
     chk_block_o = 1'b0;
@@ -454,13 +480,35 @@ module ckb_hn_trk_wr
   `CKB_ASSERT(a_relq_room, adm_valid_i |-> ((tail_q - head_q) < (RelQW + 1)'(RelQDepth)))
   `CKB_ASSERT(a_entry_free, adm_wl |-> (st_q[adm_entry_i] == WE_FREE))
   `CKB_ASSERT(a_result_issued, rel_result |-> (head_q != issue_q) && !head_item.range_err)
-  `CKB_ASSERT(a_result_kind, rel_result |-> (sf_rsp_i.res == SFR_APPLIED) ||
-                                            (sf_rsp_i.res == SFR_STALE))
-  `CKB_ASSERT(a_done_in_order, mwr_done_valid_i |-> (mdone_q != missue_q) &&
-                                                    (done_entry == mq_q[mdone_q[WrEntW-1:0]]))
+  `CKB_ASSERT(a_result_kind,
+              rel_result |-> (sf_rsp_i.res == SFR_APPLIED) || (sf_rsp_i.res == SFR_STALE))
+  `CKB_ASSERT(
+      a_done_in_order,
+      mwr_done_valid_i |-> (mdone_q != missue_q) && (done_entry == mq_q[mdone_q[WrEntW-1:0]]))
   `CKB_ASSERT(a_done_state, mwr_done_valid_i |-> (st_q[done_entry] == WE_MEM))
   `CKB_ASSERT(a_ack_agent, ack_any |-> (ent_agent_q[ack_entry] == ack_agent_o))
   `CKB_ASSERT_HANDSHAKE(a_mwr, mwr_valid_o, mwr_ready_i, mwr_o)
+  for (genvar a = 0; a < NumAgents; a++) begin : g_held_checks
+    `CKB_ASSERT(a_held_max, held_q[a] <= (WrEntW + 1)'(NumWrEnt))
+    `CKB_ASSERT(a_held_release, held_give[a] |-> (held_q[a] != '0))
+    `CKB_ASSERT(a_held_take, held_take[a] |-> (held_q[a] != (WrEntW + 1)'(NumWrEnt)))
+  end
+`ifndef SYNTHESIS
+  // The registered counts against a recount of the busy entries, for the assertion only
+  logic [NumAgents-1:0][WrEntW:0] held_recount;
+
+  always_comb begin
+    held_recount = '0;
+    for (int unsigned e = 0; e < NumWrEnt; e++) begin
+      if (st_q[e] != WE_FREE) begin
+        held_recount[AgentIdxW'(ent_agent_q[e])] += (WrEntW + 1)'(1);
+      end
+    end
+  end
+
+  `CKB_ASSERT(a_held_recount, held_q == held_recount)
+`endif
+  `CKB_COVER(c_held_take_and_give, (held_take & held_give) != '0)
   `CKB_COVER(c_h11, res_valid && h11)
   `CKB_COVER(c_range_wline, range_resolve && head_item.is_wl)
   `CKB_COVER(c_ack_dropped, ack_any && ack_pop_drop)

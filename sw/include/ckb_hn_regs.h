@@ -25,9 +25,13 @@
 #define CKB_HN_REG_LOCK_ERR_COUNT    0x060u
 #define CKB_HN_REG_TRK_CAP_BASE      0x100u
 #define CKB_HN_REG_TRK_CAP_STRIDE    0x004u
+#define CKB_HN_REG_WR_CAP_BASE       0x140u
+#define CKB_HN_REG_WR_CAP_STRIDE     0x004u
 
 #define CKB_HN_REG_TRK_CAP(agent) \
   (CKB_HN_REG_TRK_CAP_BASE + (agent) * CKB_HN_REG_TRK_CAP_STRIDE)
+#define CKB_HN_REG_WR_CAP(agent) \
+  (CKB_HN_REG_WR_CAP_BASE + (agent) * CKB_HN_REG_WR_CAP_STRIDE)
 
 #define CKB_HN_MAX_AGENTS            16u
 
@@ -79,6 +83,11 @@
 #define CKB_HN_TRK_CAP_MASK          0x0000003Fu
 #define CKB_HN_TRK_CAP_RESET         32u
 #define CKB_HN_TRK_CAP_MAX           32u
+
+/* WR_CAP */
+#define CKB_HN_WR_CAP_MASK           0x0000003Fu
+#define CKB_HN_WR_CAP_RESET          32u
+#define CKB_HN_WR_CAP_MAX            32u
 
 /* Counters, 32 bits, saturating, cleared by any write */
 #define CKB_HN_COUNT_MAX             0xFFFFFFFFu

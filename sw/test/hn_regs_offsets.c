@@ -31,6 +31,8 @@ static const struct named header[] = {
     {"HnRegLockErrCount", CKB_HN_REG_LOCK_ERR_COUNT},
     {"HnRegTrkCapBase", CKB_HN_REG_TRK_CAP_BASE},
     {"HnRegTrkCapStride", CKB_HN_REG_TRK_CAP_STRIDE},
+    {"HnRegWrCapBase", CKB_HN_REG_WR_CAP_BASE},
+    {"HnRegWrCapStride", CKB_HN_REG_WR_CAP_STRIDE},
     {"HnIdMagic", CKB_HN_ID_MAGIC},
     {"HnIdVersion", CKB_HN_ID_VERSION},
     {"HnIdVersionLsb", CKB_HN_ID_VERSION_SHIFT},
@@ -57,6 +59,7 @@ static const struct named header[] = {
     {"HnTickDivReset", CKB_HN_TICK_DIV_RESET},
     {"HnTrkCapReset", CKB_HN_TRK_CAP_RESET},
     {"HnTrkCapMax", CKB_HN_TRK_CAP_MAX},
+    {"HnWrCapReset", CKB_HN_WR_CAP_RESET},
     {"HnFaultPromoteReset", CKB_HN_FAULT_PROMOTE_RESET},
     {"HnFaultIrqEnReset", CKB_HN_FAULT_IRQ_EN_RESET},
     {"HnAgentOfflineReset", CKB_HN_AGENT_OFFLINE_RESET},
@@ -141,6 +144,12 @@ static void check_fields(void) {
   check(CKB_HN_TRK_CAP_RESET <= CKB_HN_TRK_CAP_MAX, "TRK_CAP reset within the maximum",
         CKB_HN_TRK_CAP_RESET, CKB_HN_TRK_CAP_MAX);
 
+  check_equal("WR_CAP maximum fits the mask", CKB_HN_WR_CAP_MAX & ~CKB_HN_WR_CAP_MASK, 0);
+  check((CKB_HN_WR_CAP_MASK >> 1) < CKB_HN_WR_CAP_MAX, "WR_CAP mask no wider than the maximum",
+        CKB_HN_WR_CAP_MASK, CKB_HN_WR_CAP_MAX);
+  check(CKB_HN_WR_CAP_RESET <= CKB_HN_WR_CAP_MAX, "WR_CAP reset within the maximum",
+        CKB_HN_WR_CAP_RESET, CKB_HN_WR_CAP_MAX);
+
   check_equal("counter maximum", CKB_HN_COUNT_MAX, field_mask(package_value("HnCountW"), 0));
 
   check_equal("FAULT_FIRST code mask", CKB_HN_FAULT_FIRST_CODE_MASK,
@@ -218,6 +227,13 @@ static void check_layout(void) {
   check_equal("TRK_CAP block aligned to its size", CKB_HN_REG_TRK_CAP_BASE % cap_block, 0);
   check(CKB_HN_REG_TRK_CAP(CKB_HN_MAX_AGENTS) <= 0x1000u, "TRK_CAP block fits the APB space",
         CKB_HN_REG_TRK_CAP(CKB_HN_MAX_AGENTS), 0x1000u);
+  check_equal("WR_CAP stride is one word", CKB_HN_REG_WR_CAP_STRIDE, 4);
+  check_equal("WR_CAP block aligned to its size", CKB_HN_REG_WR_CAP_BASE % cap_block, 0);
+  check(CKB_HN_REG_WR_CAP_BASE >= CKB_HN_REG_TRK_CAP(CKB_HN_MAX_AGENTS),
+        "WR_CAP block above the tracker caps", CKB_HN_REG_WR_CAP_BASE,
+        CKB_HN_REG_TRK_CAP(CKB_HN_MAX_AGENTS));
+  check(CKB_HN_REG_WR_CAP(CKB_HN_MAX_AGENTS) <= 0x1000u, "WR_CAP block fits the APB space",
+        CKB_HN_REG_WR_CAP(CKB_HN_MAX_AGENTS), 0x1000u);
 }
 
 int main(void) {

@@ -81,6 +81,7 @@ module tb_hn_trk;
   logic [NA-1:0][ReqTrkW:0] trk_count;
   logic wr_free;
   logic [WrEntW-1:0] wr_free_entry;
+  logic [NA-1:0][WrEntW:0] wr_count;
   logic sf_req_valid;
   ckb_hn_sf_req_t sf_req;
   logic sf_req_ready;
@@ -130,6 +131,7 @@ module tb_hn_trk;
       .trk_count_o     (trk_count),
       .wr_free_o       (wr_free),
       .wr_free_entry_o (wr_free_entry),
+      .wr_count_o      (wr_count),
       .sf_req_valid_o  (sf_req_valid),
       .sf_req_o        (sf_req),
       .sf_req_ready_i  (sf_req_ready),
@@ -409,6 +411,7 @@ module tb_hn_trk;
   int rel_glob[$];  // admitted release-class messages in admission order, not yet resolved
   int mwr_exp[$];  // write-lines in admission order, not yet on the memory port
   int ack_exp[NA][$];
+  bit wr_count_loose[NA];  // old entries of a link-down still drain without write-acks
   int ent_msg[NumWrEnt];
   bit refused[NA][NumDom];
 
@@ -630,6 +633,7 @@ module tb_hn_trk;
         cover_need["stale"] = 5;
         cover_need["zero_mask"] = 5;
         cover_need["wack"] = 100;
+        cover_need["wr_count_acks_queued"] = 10;
       end
       "h10": begin
         num_reqs = 500;
@@ -1176,6 +1180,7 @@ module tb_hn_trk;
     rel_q[a].delete();
     for (int i = 0; i < ack_exp[a].size(); i++) msgs[ack_exp[a][i]].dropped = 1'b1;
     ack_exp[a].delete();
+    wr_count_loose[a] = 1'b1;
     for (int line = 0; line < MaxLines; line++) begin
       ag_state[a][line] = StI;
       ag_acq[a][line] = -1;
@@ -1826,6 +1831,30 @@ module tb_hn_trk;
     end
   endfunction
 
+  // WRITE ENTRIES HELD PER AGENT
+  // An agent's write-lines admitted and still owed a write-ack are the entries it holds, the
+  // admission now on the port, and the write-acks that have left their entries but still wait in
+  // the agent's answer queue.
+  function automatic void check_wr_count();
+    for (int a = 0; a < NA; a++) begin
+      int pending;
+      int held;
+      int owed;
+      pending = 0;
+      if (adm_rel_valid && adm_rel.kind == KIND_WR_LINE && int'(adm_rel.agent) == a) pending = 1;
+      held = int'(wr_count[a]) + pending;
+      owed = ack_exp[a].size();
+      if (int'(wr_count[a]) > NumWrEnt)
+        fail($sformatf("agent %0d holds %0d write entries", a, wr_count[a]));
+      if (wr_count_loose[a] && wr_count[a] == '0 && pending == 0 && owed == 0)
+        wr_count_loose[a] = 1'b0;
+      if (!wr_count_loose[a] && (held > owed || owed - held > ckb_hn_trk_pkg::RspQDepth))
+        fail($sformatf("agent %0d holds %0d write entries with %0d write-lines owed a write-ack",
+                       a, wr_count[a], owed));
+      if (!wr_count_loose[a] && held != owed) count("wr_count_acks_queued");
+    end
+  endfunction
+
   // INPUTS OF THE NEXT CYCLE
   task automatic drive_scheduler();
     int avail;
@@ -2118,6 +2147,7 @@ module tb_hn_trk;
       if (total != NumReqTrk)
         fail($sformatf("free trackers %0d and held trackers add up to %0d", trk_free, total));
     end
+    check_wr_count();
 
     // inputs of the next cycle
     now++;
@@ -2283,6 +2313,7 @@ module tb_hn_trk;
       stale_total += stale_exp[a];
       stale_fault_total += stale_fault_seen[a];
       if (int'(trk_count[a]) != 0) fail($sformatf("agent %0d still holds trackers", a));
+      if (wr_count[a] != '0) fail($sformatf("agent %0d still holds write entries", a));
       if (!drained[a]) fail($sformatf("agent %0d not drained", a));
       // two bad tags of one agent before its link goes down may give one report
       if ((tag_fault_exp[a] != 0 && tag_fault_seen[a] == 0) || tag_fault_seen[a] > tag_fault_exp[a])
