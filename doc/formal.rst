@@ -196,3 +196,239 @@ Limits of the proofs
 - ``p_retry_bound`` assumes that ``RETRY_MAX`` does not change while lines are in flight.
 - The engine drops a line in its commit pipeline at a link loss only if the link is still down
   when the line is decided. The harness keeps the link down for 8 cycles after a fall.
+
+Home node
+---------
+
+We prove the home node's lock unit (``ckb_hn_lock``) and ingress scheduler (``ckb_hn_arb``) from
+their ports alone, at two and three agents. ``make formal`` runs these tasks beside the write
+engine's, from ``dv/formal/ckb_hn_lock.sby`` and ``dv/formal/ckb_hn_arb.sby``. Each property is
+also a concurrent assertion. The lock unit's checker, ``ckb_hn_lock_props``, is bound into the unit
+in every simulation of the home node's top level (file list ``dv/tb/hn_sim.f``). It ran without a
+failure in the ten tests of ``make hn-test_hn_lock`` on the simulator and on Verilator, and in the
+link, safety, review and traffic test modules on the simulator. The scheduler's checker,
+``ckb_hn_arb_props``, ran on the simulator with the lock and traffic test modules without a
+failure, but is not yet in that file list, because one of its properties fails in the proof (see
+below).
+
+Lock unit model
+~~~~~~~~~~~~~~~
+
+The checker keeps its own model of the lock nodes: ``LocksPerAgent`` nodes per agent, each with
+its line address, hold bit and ``txn``, and an age order over all nodes, so that a lock is handed
+to the oldest waiting node of its line. The model decides each message in the cycle after it is
+taken, as the unit does, and drops a message whose agent's link is down by then. A link-down
+removes the agent's nodes in the cycle after it is first seen, behind the message taken in that
+cycle. The answers the model expects are kept per agent in decision order. The lock-grants that
+one link-down hands on are marked as one batch and may be matched in any order among themselves.
+Lock errors wait in a queue of their own for their fault event.
+
+A second record follows the locks that each agent holds as the pins show them, from lock-grants
+without ``err`` and from unlocks. Mutual exclusion is checked on that record.
+
+Harnesses
+~~~~~~~~~
+
+``ckb_hn_lock_formal`` drives the lock unit with these sizes and limits:
+
+- two agents (``NumAgents``). ``LocksPerAgent`` is a constant of ``ckb_hn_pkg``, not a parameter
+  of the unit, so the proofs run at its value of four nodes per agent;
+- three lock lines at fixed addresses, two in one 4 KiB page and one in the next, so that an
+  agent can run out of nodes. The window's base and limit pages are free and held from the first
+  cycle, so each line may fall inside or outside it;
+- free low two bits of ``txn``, the other bits zero.
+
+The agents are assumptions that follow the specification:
+
+- One message per cycle over all agents, and none from an agent whose link is down.
+- The answer ready signals are free.
+- A link-down lasts at least two cycles and ends only after the unit has shown done for that
+  agent, as the agent port waits for done before it raises the acknowledge again.
+- For the mutual exclusion task only, an agent unlocks a lock only once its lock-grant has reached
+  it, or as a stale unlock of a lock for which it has no node and no lock message in flight.
+
+``ckb_hn_arb_formal`` drives the scheduler at three agents. Queue heads are free but hold until
+taken while the link is up, carry their own agent number and a kind of their class. Caps are held
+from the first cycle. Tracker and write-entry counts stay within the table's sizes, the trackers
+held and the free ones add up to 32, and a count rises only by the admission that the table took
+in the cycle before. The lock window and served range are free.
+
+Properties
+~~~~~~~~~~
+
+A bounded proof is a bounded model check from reset with ``abc bmc3``, to the depth given in clock
+cycles. The unbounded one uses ``abc pdr``. Times are wall-clock seconds of each task in one run of
+``dv/formal/run.sh build/formal 2 dv/formal/ckb_hn_lock.sby dv/formal/ckb_hn_arb.sby``, which runs
+the two proof files side by side with two jobs each, on a shared 8-core machine, front end
+included. That run took 92 seconds. The whole ``make formal`` with the write engine's tasks was not
+timed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Rule
+     - Task
+     - Kind
+     - Result
+     - Time
+   * - ``p_answer_known``
+     - Every lock-grant taken at the pins is one the model expects, so none is duplicated.
+     - ``lock_answer``
+     - bounded, 10 cycles
+     - pass
+     - 83 s
+   * - ``p_answer_order``
+     - The lock-grant taken is the agent's oldest expected one, with its ``txn``, line address and
+       ``err``, so a lock is handed on in arrival order. Hand-ons of one link-down may come in any
+       order.
+     - ``lock_answer``
+     - bounded, 10 cycles
+     - pass
+     - 83 s
+   * - ``p_model_room``
+     - The checker's answer and error queues never overflow.
+     - ``lock_answer``
+     - bounded, 10 cycles
+     - pass
+     - 83 s
+   * - ``p_answer_bound``
+     - An expected answer is taken within 2 cycles in which its agent is ready, so none is lost.
+     - ``lock_progress``
+     - bounded, 12 cycles
+     - pass
+     - 83 s
+   * - ``p_hand_on_bound``
+     - A lock-grant handed on by a link-down is taken within 7 cycles in which its agent is ready.
+     - ``lock_progress``
+     - bounded, 12 cycles
+     - pass
+     - 83 s
+   * - ``p_take_bound``
+     - A message is taken within 4 cycles in which every agent is ready and no link-down is being
+       worked off.
+     - ``lock_live``
+     - bounded, 14 cycles
+     - pass
+     - 83 s
+   * - ``p_done_bound``
+     - A down agent's done rises within 8 cycles in which every agent is ready.
+     - ``lock_live``
+     - bounded, 14 cycles
+     - pass
+     - 83 s
+   * - ``p_mutex``
+     - A lock-grant without ``err`` never names a lock that any agent holds at the pins.
+     - ``lock_mutex``
+     - bounded, 10 cycles
+     - pass
+     - 87 s
+   * - ``p_done_up``
+     - Done is high in every cycle after one in which the agent's link was not down.
+     - ``lock_down``
+     - bounded, 10 cycles
+     - pass
+     - 85 s
+   * - ``p_answer_none_down``
+     - No lock-grant is offered to an agent from the third cycle of its link-down on.
+     - ``lock_down``
+     - bounded, 10 cycles
+     - pass
+     - 85 s
+   * - ``p_answer_hold``
+     - An offered lock-grant stays unchanged until taken, unless its agent's link goes down.
+     - ``lock_down``
+     - bounded, 10 cycles
+     - pass
+     - 85 s
+   * - ``p_fault_known``, ``p_fault_code``, ``p_fault_bound``
+     - Every lock error is logged once, in decision order, within 2 cycles, as ``HFC_RANGE`` for a
+       lock outside the window and ``HFC_LOCK_ERR`` for the others, with the agent as index.
+     - ``lock_down``
+     - bounded, 10 cycles
+     - pass
+     - 85 s
+   * - ``p_arb_one_acq``, ``p_arb_one_rel``, ``p_arb_one_lock``, ``p_arb_up``
+     - At most one acquire, one release-class message and one lock message are taken per cycle,
+       each from an agent whose link is up.
+     - ``arb_safe``
+     - unbounded
+     - pass
+     - 18 s
+   * - ``p_arb_adm_acq``, ``p_arb_adm_rel`` and their ``_same`` twins
+     - Each take is admitted in the next cycle, and only then, with its agent, kind, ``txn`` and
+       line address.
+     - ``arb_safe``
+     - unbounded
+     - pass
+     - 18 s
+   * - ``p_arb_cap``, ``p_arb_free``
+     - An acquire is taken only while its agent, with the admission in flight, holds fewer
+       trackers than its cap, and a tracker is free beyond that admission.
+     - ``arb_safe``
+     - unbounded
+     - pass
+     - 18 s
+   * - ``p_arb_wr_cap``, ``p_arb_wr_gap``, ``p_arb_rel_room``
+     - A write-line is taken only under its agent's write cap, with a write entry free and no
+       write-line taken in the cycle before, and a release-class message only with room in the
+       table's release queue.
+     - ``arb_safe``
+     - unbounded
+     - pass
+     - 18 s
+   * - ``p_arb_acq_turn``
+     - An acquire is taken within 4 cycles in which it could be taken.
+     - ``arb_acq_turn``
+     - bounded, 16 cycles
+     - pass
+     - 4 s
+   * - ``p_arb_rel_turn``
+     - A release-class message is taken within 4 cycles in which it could be taken.
+     - ``arb_rel_turn``
+     - bounded, 16 cycles
+     - fail at cycle 6
+     - 5 s
+
+The covers of task ``lock_reach`` were reached at these depths: a lock handed on by an unlock and
+one handed on by a link-down at cycle 6, a handed-on lock-grant taken at 7, a lock error with all
+four of an agent's nodes in use at 9, and a lock-grant to an agent whose link went down while it
+held a node and came up again at 11. The last lies beyond the depth of ``lock_answer``, so that
+proof does not reach an agent that comes back. Task ``lock_reach_polite`` reached the same covers
+under the mutual exclusion task's assumption, with the hand-on by an unlock at cycle 7. Task
+``arb_reach`` reached both admissions in one
+cycle with an acquire waiting, and an admission that fills an agent's cap, at cycle 3.
+
+Release-class starvation
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``p_arb_rel_turn`` fails at cycle 6. We ran a copy of the checker with a bound of 10 cycles and
+links that never fall, and it failed at cycle 18 in the same way. In that trace agent 2 shows a
+write-line, agents 0 and 1 show releases, and the table has a write entry free only in every
+second cycle. In the cycles without one, agent 2 cannot be served and agent 0 is. In the cycles
+with one, agents 1 and 2 both can be served, and the rotation, which goes on after the agent
+served last, picks agent 1. Agent 2 is passed over in every cycle in which it could be taken. The
+pattern repeats, so the rotation does not bound its wait while the other agents and the table keep
+this up. The specification asks only for rotation, so the scheduler's designer decides whether an
+agent that could not be served should keep its turn.
+
+Limits of the home node proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The lock proofs are shallow (10 to 14 cycles), because the model checks each answer against the
+  unit's, and each further cycle took about ten times as long as the one before. Beyond that depth
+  only simulation checks the properties.
+- Two agents only. Hand-ons between three agents, and two link-downs in one cycle, are left to
+  simulation, where the model puts both link-downs in one batch.
+- The lock lines are fixed, so the unit's address compare is proved only on the bits in which
+  they differ. In simulation the checker compares the addresses the tests use.
+- Done is checked by its bound and by what a returning agent is answered. The proofs do not reach
+  a returning agent (see the covers), and we have not checked that a top-level test brings an
+  agent back and locks again.
+- The unit drops a message whose agent's link falls in the cycle after it is taken, without an
+  answer or a fault event, which the specification allows as a flit not yet applied. The fault
+  check is off for an agent in link-down.
+- ``grant_event_o`` and ``err_event_o`` are not checked.
+- The scheduler's lock message path, its lock-window and range marking and ``rel_entry_o`` are not
+  checked, and nothing here checks that release-class messages go ahead of acquire work, since the
+  two classes are admitted on separate paths.

@@ -1,2 +1,3 @@
 -f rtl/ckb_hn.f
 -f rtl/macro_models.f
+dv/formal/ckb_hn_lock_props.sv
