@@ -672,6 +672,10 @@ in arrival order.
      - review cases HN1 and HN2, model findings C1 to C3, the corner cases of crossing write-lines,
        stale messages, H10 and H11, and a link-down with snoops out, lines owned and a write-line
        half received
+   * - ``test_hn_cover``
+     - REQ flits with an unknown opcode, the other class bit or no credit, a 65th outbound credit,
+       REQ and SRSP parity faults of one agent in one cycle, snoops, grants and lock-grants queued
+       behind held credits, and read data behind a single DAT out credit
    * - ``test_hn_sys_*``
      - the one-port bridge's RTL on agent 0 with CPUs on the other links: the requirements'
        invariants, a flush and link-downs under traffic, the write and read rates, HN3 and HN5, and
@@ -679,3 +683,26 @@ in arrival order.
 
 The transaction table and snoop filter have unit testbenches of their own (``make unit-hn_trk``,
 ``make unit-hn_sf``) with behavioural models of their neighbours.
+
+Coverage of the home node
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make coverage`` measures the home node as a third variant over the files of ``rtl/ckb_hn.f``,
+with the same 90% limits on lines and branches as the bridge. Its counts come from the Verilator
+runs of the top-level and system tests that ``make test`` leaves, and from the home node's unit
+testbenches (``hn_*``). ``make coverage-hn`` measures the home node alone, without the bridge's
+unit testbenches, whose hits on the common modules make the only difference.
+
+- The system tests also run the bridge's RTL, so the common modules and ``ckb_pkg`` of the home
+  node's figures take hits from the bridge's instances as well. Points are counted per source line,
+  and Verilator does not keep the two apart.
+- The exclusions of the home node are listed in ``dv/coverage_waivers.txt`` with their reasons, as
+  for the bridge. They are defaults that no state or select value reaches, arms of a function that
+  end in a return, which Verilator 5.052 does not count, and a package function that only a unit
+  testbench calls.
+- A cover property that no test reaches is listed in the same file with what was tried. Such an
+  entry is a gap and not an exclusion. It keeps ``make coverage`` passing while the gap is open,
+  and any other cover property that is missed still fails the target.
+- The line and branch gaps that remain are listed in ``build/coverage/hn/missed.txt``.
+  Most are link-downs of an agent whose request is in a given state of the request tracker, and
+  snoop filter parity errors met during an eviction.

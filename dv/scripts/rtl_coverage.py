@@ -26,6 +26,15 @@ UNITS = [
     ("rtl/ctrl/", "ctrl"),
     ("rtl/common/", "common"),
     ("rtl/pkg/", "pkg"),
+    ("rtl/hn/ckb_hn_port", "hn_port"),
+    ("rtl/hn/ckb_hn_trk", "hn_trk"),
+    ("rtl/hn/ckb_hn_sf", "hn_sf"),
+    ("rtl/hn/ckb_hn_mem", "hn_mem"),
+    ("rtl/hn/ckb_hn_arb", "hn_arb"),
+    ("rtl/hn/ckb_hn_lock", "hn_lock"),
+    ("rtl/hn/ckb_hn_safety", "hn_safety"),
+    ("rtl/hn/ckb_hn_regs", "hn_regs"),
+    ("rtl/hn/", "hn_top"),
 ]
 
 
@@ -216,11 +225,14 @@ def main():
         units = merged("unit")
         failed = []
         all_covers = {}
+        measured = set()
         for name, filelist in variants.items():
             if not data[name]:
                 raise Failure(f"{name}: no coverage file")
+            files = read_filelist(filelist)
+            measured.update((name, path) for path in files)
             table, covers, waived_count = variant_figures(
-                name, read_filelist(filelist), merged(name), units, line_waivers, args.out / name)
+                name, files, merged(name), units, line_waivers, args.out / name)
             print(f"{name}: {len(data[name])} top-level and {len(data['unit'])} unit coverage files, "
                   f"{waived_count} points excluded")
             print(f"  {'unit':<10} {'lines':>17} {'branches':>17}")
@@ -244,12 +256,16 @@ def main():
         for (path, label), counts in sorted(all_covers.items()):
             shown = ", ".join(f"{name} {count}" for name, count in sorted(counts.items()))
             state = "hit" if any(counts.values()) else "MISSED"
-            reason = cover_waivers.get(label)
+            reason = cover_waivers.get(f"{path}:{label}") or cover_waivers.get(label)
             note = f" (known: {reason})" if reason and state == "MISSED" else ""
             print(f"  {state:<6} {label:<24} {path}: {shown}{note}")
             if state == "MISSED" and not reason:
                 failed.append(f"cover property {label} of {path} not hit")
+        # A waiver of a file or variant left out of this run is not checked
         for waiver in line_waivers:
+            scope = [waiver["variant"]] if waiver["variant"] else list(variants)
+            if not any((name, waiver["file"]) in measured for name in scope):
+                continue
             if not waiver["used"]:
                 failed.append(f"{waiver['where']}: waiver matches no counted line")
     except Failure as failure:
