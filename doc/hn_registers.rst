@@ -272,7 +272,8 @@ agent links are sources 0 to *N* - 1, followed by the ingress scheduler, the tra
 snoop filter, the memory port and the lock unit. A later fault of a lower-numbered source therefore
 overtakes a waiting one, and the faults of one source leave in the order found. Each source can hold
 four waiting faults. A fault that finds four faults of its source still waiting is not reported on
-``fault_event_o``. It still sets its status bit and sets ``FAULT_FIRST`` [30].
+``fault_event_o``. It still sets its status bit and sets ``FAULT_FIRST`` [30]. The same holds for a
+fault that a unit merges into, or drops behind, a fault of its own that is still waiting.
 
 A fault that has nothing ahead of it leaves on ``fault_event_o`` 2 cycles after the unit reports it.
 Its status bit, ``fault_fatal_o`` and ``fault_irq_o`` change in that same cycle, also when the

@@ -435,8 +435,13 @@ module ckb_hn_lock
       fault_q       <= '0;
     end else begin
       grant_event_q <= ans_valid && !ans.err;
-      err_event_q   <= lock_err || stale;
-      fault_q       <= '{valid: lock_err || stale, code: fault_code, index: 8'(msg_agent)};
+      err_event_q <= lock_err || stale;
+      fault_q <= '{
+          valid: lock_err || stale,
+          code: fault_code,
+          index: 8'(msg_agent),
+          default: '0
+      };
     end
   end
 

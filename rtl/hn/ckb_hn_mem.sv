@@ -265,19 +265,23 @@ module ckb_hn_mem
 
   // FAULT REPORT
   // Each source keeps one pending fault and takes its turn on the single output. A source that
-  // fires again while its fault waits loses the new one.
-  ckb_hn_fault_t [NumSrc-1:0] src;
-  ckb_hn_fault_t [NumSrc-1:0] pend_q;
-  logic          [NumSrc-1:0] pend_valid;
-  logic          [NumSrc-1:0] pend_gnt;
-  logic          [  SrcW-1:0] pend_idx;
-  logic                       pend_any;
-  ckb_hn_fault_t              fault_q;
+  // fires again while its fault waits drops the new one. The drop rides on the report of the same
+  // cycle, which always exists because the waiting fault makes the arbiter grant.
+  ckb_hn_fault_t [         NumSrc-1:0] src;
+  ckb_hn_fault_t [         NumSrc-1:0] pend_q;
+  logic          [         NumSrc-1:0] pend_valid;
+  logic          [         NumSrc-1:0] pend_gnt;
+  logic          [           SrcW-1:0] pend_idx;
+  logic                                pend_any;
+  logic          [         NumSrc-1:0] drop;
+  logic          [HnNumFaultCodes-1:0] drop_codes;
+  ckb_hn_fault_t fault_q, fault_d;
 
   assign src = {wr_fault, rd_fault};
 
   for (genvar s = 0; s < NumSrc; s++) begin : g_pend_valid
     assign pend_valid[s] = pend_q[s].valid;
+    assign drop[s] = src[s].valid && pend_q[s].valid && !pend_gnt[s];
   end
 
   ckb_rr_arb #(
@@ -292,6 +296,23 @@ module ckb_hn_mem
       .gnt_valid_o(pend_any)
   );
 
+  always_comb begin
+    drop_codes = '0;
+    for (int unsigned s = 0; s < NumSrc; s++) begin
+      if (drop[s]) begin
+        drop_codes[src[s].code] = 1'b1;
+      end
+    end
+    fault_d = '0;
+    if (pend_any) begin
+      fault_d.valid = 1'b1;
+      fault_d.code  = pend_q[pend_idx].code;
+      fault_d.index = pend_q[pend_idx].index;
+      fault_d.lost  = (drop != '0);
+      fault_d.seen  = drop_codes;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pend_q  <= '0;
@@ -302,7 +323,7 @@ module ckb_hn_mem
           pend_q[s] <= src[s];
         end
       end
-      fault_q <= pend_any ? pend_q[pend_idx] : '0;
+      fault_q <= fault_d;
     end
   end
 
@@ -313,7 +334,12 @@ module ckb_hn_mem
   // verilator lint_off SYNCASYNCNET
   `CKB_ASSERT(a_one_flip, $onehot0({rd_inj_fire, wr_inj_fire, aw_inj_fire, ar_inj_fire}))
   `CKB_ASSERT(a_agents_range, (NumAgents >= 1) && (NumAgents <= MaxAgents))
+  `CKB_ASSERT(a_drop_reported, (drop != '0) |-> pend_any)
+  for (genvar s = 0; s < NumSrc; s++) begin : g_src_checks
+    `CKB_ASSERT(a_src_plain, !src[s].lost && (src[s].seen == '0))
+  end
   `CKB_COVER(c_fault_queued, $countones(pend_valid) > 1)
+  `CKB_COVER(c_fault_dropped, drop != '0)
   // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -596,20 +596,33 @@ module ckb_hn_mem_rd
       fault_q[FaultRctl] <= '{
           valid: r_valid_q && !r_write,
           code: HFC_MEM_RCTL_PAR,
-          index: 8'(r_q.id)
+          index: 8'(r_q.id),
+          default: '0
       };
       fault_q[FaultRresp] <= '{
           valid: rec_valid_q && rec_resp_bad_q,
           code: HFC_MEM_RRESP,
-          index: 8'(rec_trk_q)
+          index: 8'(rec_trk_q),
+          default: '0
       };
       fault_q[FaultRdata] <= '{
           valid: rec_valid_q && rec_data_bad_q,
           code: HFC_MEM_RDATA_PAR,
-          index: 8'(rec_trk_q)
+          index: 8'(rec_trk_q),
+          default: '0
       };
-      fault_q[FaultBuf] <= '{valid: row_bad, code: HFC_BUF_PAR, index: 8'(row_trk_q)};
-      fault_q[FaultTimeout] <= '{valid: late_go, code: HFC_MEM_TIMEOUT, index: 8'(late_trk)};
+      fault_q[FaultBuf] <= '{
+          valid: row_bad,
+          code: HFC_BUF_PAR,
+          index: 8'(row_trk_q),
+          default: '0
+      };
+      fault_q[FaultTimeout] <= '{
+          valid: late_go,
+          code: HFC_MEM_TIMEOUT,
+          index: 8'(late_trk),
+          default: '0
+      };
     end
   end
 

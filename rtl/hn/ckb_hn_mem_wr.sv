@@ -597,10 +597,14 @@ module ckb_hn_mem_wr
 
   // FAULTS
   // A B that fails its control parity, carries a nonzero ID or answers no write is a control
-  // fault. Either kind of B fault stops the writes.
+  // fault. Either kind of B fault stops the writes. Once they have stopped, a B may still answer a
+  // write that was on its way to the pins, so it is reported only when it fails its checks, and
+  // without an entry.
   ckb_hn_fault_t [NumFaults-1:0] fault_q;
   ckb_hn_fault_e                 b_code;
+  logic                          b_late_bad;
 
+  assign b_late_bad = stop_q && b_valid && (b_ctl_bad || b_resp_bad);
   assign b_code = (b_stray || b_ctl_bad) ? HFC_MEM_BCTL_PAR : HFC_MEM_BRESP;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -608,19 +612,22 @@ module ckb_hn_mem_wr
       fault_q <= '0;
     end else begin
       fault_q[FaultB] <= '{
-          valid: stop_set,
+          valid: stop_set || b_late_bad,
           code: b_code,
-          index: b_stray ? NoEntry : 8'(cpl_entry)
+          index: (b_stray || stop_q) ? NoEntry : 8'(cpl_entry),
+          default: '0
       };
       fault_q[FaultBuf] <= '{
           valid: row_bad,
           code: HFC_BUF_PAR,
-          index: 8'(NumReqTrk) + 8'(row_entry_q)
+          index: 8'(NumReqTrk) + 8'(row_entry_q),
+          default: '0
       };
       fault_q[FaultTimeout] <= '{
           valid: b_expired,
           code: HFC_MEM_TIMEOUT,
-          index: 8'(NumReqTrk) + 8'(cpl_entry)
+          index: 8'(NumReqTrk) + 8'(cpl_entry),
+          default: '0
       };
     end
   end

@@ -245,7 +245,11 @@ package ckb_hn_pkg;
     HFC_RANGE         = 5'd19
   } ckb_hn_fault_e;
 
+  // A unit that merges or drops a fault sets lost on its report of that cycle, and marks the
+  // dropped fault's code in seen, so its status bit is still set.
   typedef struct packed {
+    logic lost;                         // an event of this unit was merged or dropped
+    logic [HnNumFaultCodes-1:0] seen;   // codes of the dropped faults
     logic valid;
     ckb_hn_fault_e code;
     logic [7:0] index;  // agent, tracker or entry, by code

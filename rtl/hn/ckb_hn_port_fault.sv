@@ -14,7 +14,9 @@ module ckb_hn_port_fault
 
   localparam int unsigned SrcW = $clog2(NumPortFaults);
 
-  // A source that waits keeps one report, and its repeats merge into it.
+  // A source that waits keeps one report, and its repeats merge into it. A merge marks the
+  // report of the same cycle as lost. The merged event has its source's code, so no status bit
+  // is lost with it.
   logic [NumPortFaults-1:0] pend_q, pend_d;
   logic [NumPortFaults-1:0] cand;
   logic [NumPortFaults-1:0] gnt;
@@ -42,6 +44,7 @@ module ckb_hn_port_fault
     fault_d.valid = gnt_valid;
     fault_d.code  = gnt_valid ? port_fault_code(ckb_hn_port_fsrc_e'(gnt_idx)) : HFC_NONE;
     fault_d.index = 8'(Agent);
+    fault_d.lost  = (event_i & pend_q) != '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -59,6 +62,8 @@ module ckb_hn_port_fault
   `include "ckb_assert.svh"
   `CKB_ASSERT_KNOWN(a_fault_known, fault_q.valid)
   `CKB_ASSERT(a_code_with_valid, fault_q.valid == (fault_q.code != HFC_NONE))
+  `CKB_ASSERT(a_lost_with_report, fault_q.lost |-> fault_q.valid)
   `CKB_COVER(c_two_at_once, $countones(event_i) > 1)
+  `CKB_COVER(c_merged, fault_q.lost)
 
 endmodule

@@ -75,7 +75,7 @@ module ckb_hn_safety
     fault_in[SrcLock] = lock_fault_i;
     for (int unsigned s = 0; s < NumSrc; s++) begin
       if (fault_in[s].code == HFC_NONE) begin
-        fault_in[s].valid = 1'b0;
+        fault_in[s] = '0;
       end
     end
   end
@@ -89,17 +89,24 @@ module ckb_hn_safety
   end
 
   // STATUS
+  // A report also carries the codes of the faults its unit dropped, and they set their bits too.
   logic [HnNumFaultCodes-1:0] set_mask;
   logic [HnNumFaultCodes-1:0] kept;
   logic [HnNumFaultCodes-1:0] status_q, status_d;
+  logic [NumSrc-1:0] unit_lost;
 
   always_comb begin
     set_mask = '0;
     for (int unsigned s = 0; s < NumSrc; s++) begin
       if (fault_q[s].valid) begin
         set_mask[fault_q[s].code] = 1'b1;
+        set_mask = set_mask | fault_q[s].seen;
       end
     end
+  end
+
+  for (genvar s = 0; s < NumSrc; s++) begin : g_unit_lost
+    assign unit_lost[s] = fault_q[s].valid && fault_q[s].lost;
   end
 
   assign kept = status_q & ~log_ctl_i.status_clr;
@@ -119,6 +126,7 @@ module ckb_hn_safety
   logic [NumSrc-1:0] head_valid;
   logic [NumSrc-1:0] pick;
   ckb_hn_fault_rec_t winner;
+  logic any_lost;
 
   for (genvar s = 0; s < NumSrc; s++) begin : g_pend
     logic [PendCntW-1:0] unused_count;
@@ -149,6 +157,7 @@ module ckb_hn_safety
   end
 
   assign pick = lowest_onehot(head_valid);
+  assign any_lost = (lost != '0) || (unit_lost != '0);
 
   always_comb begin
     winner = '0;
@@ -177,17 +186,19 @@ module ckb_hn_safety
     for (int unsigned s = 0; s < NumSrc; s++) begin
       first_cand = first_cand | (fault_q[s] & {$bits(ckb_hn_fault_t) {first_pick[s]}});
     end
+    first_cand.lost = 1'b0;
+    first_cand.seen = '0;
   end
 
   always_comb begin
     first_d = first_q;
-    first_lost_d = first_lost_q || (lost != '0);
+    first_lost_d = first_lost_q || any_lost;
     if (status_d == '0) begin
       first_d = '0;
       first_lost_d = 1'b0;
     end else if (kept == '0) begin
       first_d = first_cand;
-      first_lost_d = (lost != '0);
+      first_lost_d = any_lost;
     end else if (!first_q.valid) begin
       first_d = first_cand;
     end
@@ -248,7 +259,8 @@ module ckb_hn_safety
       end
     end
     for (int unsigned s = 0; s < NumSrc; s++) begin
-      if (fault_q[s].valid && HnStopCodes[fault_q[s].code]) begin
+      if (fault_q[s].valid && (HnStopCodes[fault_q[s].code] ||
+                               ((fault_q[s].seen & HnStopCodes) != '0))) begin
         stop_now = 1'b1;
       end
     end
@@ -361,6 +373,10 @@ module ckb_hn_safety
   `CKB_ASSERT(a_fire_disarms, (fire && !log_ctl_i.inj_arm.armed && !arm_q.armed) |=> !inj_q.armed)
   for (genvar s = 0; s < NumSrc; s++) begin : g_src_checks
     `CKB_ASSERT(a_fault_sets_status, fault_q[s].valid |=> status_q[$past(fault_q[s].code)])
+    `CKB_ASSERT(
+        a_seen_sets_status,
+        fault_q[s].valid |=> ((status_q & $past(fault_q[s].seen)) == $past(fault_q[s].seen)))
+    `CKB_ASSERT(a_lost_sets_first, (fault_q[s].valid && fault_q[s].lost) |=> first_lost_q)
     `CKB_ASSERT_KNOWN(a_fault_known, fault_in[s].valid)
   end
   for (genvar a = 0; a < NumAgents; a++) begin : g_agent_checks
@@ -374,6 +390,7 @@ module ckb_hn_safety
   `CKB_COVER(c_faults_together, $countones(fresh_valid) > 1)
   `CKB_COVER(c_fault_waits, (pend_valid != '0))
   `CKB_COVER(c_event_lost, (lost != '0))
+  `CKB_COVER(c_unit_lost, (unit_lost != '0))
   `CKB_COVER(c_unit_contains, (contain != '0) && (fault_q[NumAgents-1:0] == '0))
   `CKB_COVER(c_fire_meets_arm, fire && log_ctl_i.inj_arm.armed)
   `CKB_COVER(c_late_fire_in_gap, fire && arm_q.armed)

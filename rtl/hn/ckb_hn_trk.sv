@@ -273,7 +273,9 @@ module ckb_hn_trk
 
   // FAULTS
   // Snoop tag and timeout faults wait as one bit per agent, stale messages in a queue. The two
-  // take turns, so the queue drains while fatal reports are pending.
+  // take turns, so the queue drains while fatal reports are pending. A repeat of a waiting bit
+  // merges into it and marks the report of that cycle as lost. It keeps the code and agent, so
+  // the status bit and the containment are not lost.
   logic [NumAgents-1:0] tag_pend_q, tag_pend_d;
   logic [NumAgents-1:0] tmo_pend_q, tmo_pend_d;
   logic stale_pop_valid;
@@ -332,8 +334,9 @@ module ckb_hn_trk
       fault_d.code = HFC_SNP_TIMEOUT;
       tmo_pend_d[AgentIdxW'(fault_d.index)] = 1'b0;
     end
-    tag_pend_d = tag_pend_d | tag_fault;
-    tmo_pend_d = tmo_pend_d | tmo_fault;
+    fault_d.lost = ((tag_fault & tag_pend_d) != '0) || ((tmo_fault & tmo_pend_d) != '0);
+    tag_pend_d   = tag_pend_d | tag_fault;
+    tmo_pend_d   = tmo_pend_d | tmo_fault;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -356,6 +359,8 @@ module ckb_hn_trk
   // The linter takes the disable clause of these assertions for a synchronous use of the reset
   // verilator lint_off SYNCASYNCNET
   `CKB_ASSERT(a_stale_room, stale_valid |-> stale_push_ready)
+  `CKB_ASSERT(a_lost_with_report, fault_q.lost |-> fault_q.valid)
+  `CKB_COVER(c_fault_merged, fault_q.lost)
   `CKB_COVER(c_grant_and_ack_same_agent, grant_valid && ack_valid && (grant_agent == ack_agent))
   // verilator lint_on SYNCASYNCNET
 
