@@ -1,11 +1,12 @@
-Formal proofs of the write engine
-=================================
+Formal proofs
+=============
 
 We prove the write engine (``ckb_wr``) at four write trackers and one port, with the ordering,
 ownership, completion and progress properties that random simulation reaches least often.
 ``make formal`` runs every proof in parallel and fails unless each one passes. The same properties
 run as concurrent assertions in the simulator during the write-engine unit tests and the top-level
-tests.
+tests. The home node's lock unit and ingress scheduler are proved in the same way (see Home node
+below).
 
 Setup
 -----
@@ -204,12 +205,9 @@ We prove the home node's lock unit (``ckb_hn_lock``) and ingress scheduler (``ck
 their ports alone, at two and three agents. ``make formal`` runs these tasks beside the write
 engine's, from ``dv/formal/ckb_hn_lock.sby`` and ``dv/formal/ckb_hn_arb.sby``. Each property is
 also a concurrent assertion. The lock unit's checker, ``ckb_hn_lock_props``, is bound into the unit
-in every simulation of the home node's top level (file list ``dv/tb/hn_sim.f``). It ran without a
-failure in the ten tests of ``make hn-test_hn_lock`` on the simulator and on Verilator, and in the
-link, safety, review and traffic test modules on the simulator. The scheduler's checker,
-``ckb_hn_arb_props``, ran on the simulator with the lock and traffic test modules without a
-failure, but is not yet in that file list, because one of its properties fails in the proof (see
-below).
+and the scheduler's checker, ``ckb_hn_arb_props``, into the scheduler, in every simulation of the
+home node's top level (file list ``dv/tb/hn_sim.f``), so ``make test`` runs them in every home
+node test module on the simulator and on Verilator.
 
 Lock unit model
 ~~~~~~~~~~~~~~~
@@ -387,8 +385,8 @@ timed.
      - A release-class message is taken within 4 cycles in which it could be taken.
      - ``arb_rel_turn``
      - bounded, 16 cycles
-     - fail at cycle 6
-     - 5 s
+     - pass
+     - 7 s
 
 The covers of task ``lock_reach`` were reached at these depths: a lock handed on by an unlock and
 one handed on by a link-down at cycle 6, a handed-on lock-grant taken at 7, a lock error with all
@@ -402,15 +400,13 @@ cycle with an acquire waiting, and an admission that fills an agent's cap, at cy
 Release-class starvation
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-``p_arb_rel_turn`` fails at cycle 6. We ran a copy of the checker with a bound of 10 cycles and
-links that never fall, and it failed at cycle 18 in the same way. In that trace agent 2 shows a
-write-line, agents 0 and 1 show releases, and the table has a write entry free only in every
-second cycle. In the cycles without one, agent 2 cannot be served and agent 0 is. In the cycles
-with one, agents 1 and 2 both can be served, and the rotation, which goes on after the agent
-served last, picks agent 1. Agent 2 is passed over in every cycle in which it could be taken. The
-pattern repeats, so the rotation does not bound its wait while the other agents and the table keep
-this up. The specification asks only for rotation, so the scheduler's designer decides whether an
-agent that could not be served should keep its turn.
+``p_arb_rel_turn`` first failed at cycle 6. In that trace agent 2 shows a write-line, agents 0 and
+1 show releases, and the table has a write entry free only in every second cycle. The rotation,
+which went on after the agent served last, picked agent 1 in every cycle in which agent 2 could be
+taken, so agent 2 waited without bound. The release class now goes to the waiting agent served
+least recently (see the ingress scheduler in the design notes), and the property passes at 16
+cycles. Its bound of 4 cycles is exactly what the design meets: the two other agents once each,
+and one cycle because the write cap is checked a cycle early.
 
 Limits of the home node proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

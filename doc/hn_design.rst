@@ -159,7 +159,7 @@ stalls neither stage.
    * - ``fault_o``
      - out
      - ``ckb_hn_fault_t``
-     - one fault per cycle, agent as index
+     - one fault per cycle, agent as index, ``lost`` when a repeat merged
    * - ``inj_i``, ``inj_fire_o``
      - in, out
      - ``ckb_hn_inj_t``
@@ -168,14 +168,16 @@ stalls neither stage.
 Ingress scheduler
 -----------------
 
-``ckb_hn_arb`` takes at most one release-class message and one acquire-class request per cycle, each
-in rotation over agents whose link is up. A write-line is taken only when a write entry is free and no
-write-line was taken in the cycle before, so the write data of two write-lines never overlap on the
-way to the write buffer. An acquire request is taken only when a request tracker is free and its
-agent holds fewer trackers than its cap. Lock messages are passed to the lock unit in rotation. The
-scheduler marks each request whose address is outside the served range, or which is coherent and
-inside the lock window, with ``range_err``. Both admissions go into registers, and the transaction
-table must take them.
+``ckb_hn_arb`` takes at most one release-class message and one acquire-class request per cycle from
+agents whose link is up, the acquire class in rotation. A write-line is taken only when a write
+entry is free and no write-line was taken in the cycle before, so the write data of two write-lines
+never overlap on the way to the write buffer. The release class goes to the waiting agent that was
+served least recently, so a head that waits goes before every agent served after it. A plain
+rotation could pass a write-line in every cycle in which it could be taken. An acquire request is
+taken only when a request tracker is free and its agent holds fewer trackers than its cap. Lock
+messages are passed to the lock unit in rotation. The scheduler marks each request whose address is
+outside the served range, or which is coherent and inside the lock window, with ``range_err``. Both
+admissions go into registers, and the transaction table must take them.
 
 A write-line is also taken only while its agent holds fewer write entries than its write cap. The
 table counts the entries of each agent in registers, from admission until the write-ack leaves, and
@@ -311,6 +313,33 @@ search upward from it, and is tried again when the search comes round. The unit'
 each agent is a register. It is low while reset is held, and from the first clock edge after reset
 it is high for every agent whose link is up, and for a down agent once that agent holds no node and
 none of its nodes is being removed.
+
+Fault reports
+-------------
+
+Every unit and every agent port sends at most one ``ckb_hn_fault_t`` per cycle to the safety unit,
+registered on both sides. Where a unit has several sources of faults, each source keeps one waiting
+fault, and the sources take turns on the single report:
+
+- the agent port keeps one bit per source, and a repeat of a waiting source merges into it
+- the transaction table keeps one snoop tag bit and one snoop timeout bit per agent, which merge in
+  the same way, and a queue for stale messages
+- the ingress scheduler keeps one waiting range error per class, and a new one of that class keeps
+  only the agent of the waiting one
+- the memory port keeps one waiting fault for each of its eight sources, and a source that fires
+  while its fault waits drops the new one
+
+The snoop filter and the lock unit report each fault in the cycle after it is found and keep
+nothing.
+
+A merged or dropped fault sets ``lost`` on the report that the unit sends in the same cycle. There
+is always such a report, because the waiting fault that caused the loss is itself a candidate.
+The report also carries ``seen``, one bit per code of the faults dropped with it, so that a source
+with more than one code loses no status bit either. The safety unit sets the status bits of ``seen``, stops memory writes for a stop code in it, and sets
+``FAULT_FIRST`` [30] on ``lost`` as it does for its own queue overflow. A merge in the agent port or
+the transaction table keeps the code and agent, so neither a status bit nor a containment is lost
+there. The status bit of a dropped fault is set in the cycle its unit's report reaches the safety
+unit, the same as for a fault that is reported.
 
 Signals between units
 ---------------------

@@ -477,7 +477,10 @@ Formal proofs
 duplicated, and progress at four write trackers. ``doc/formal.rst`` lists each property with its
 depth, engine and result. Each property is also a concurrent assertion in
 ``dv/formal/ckb_wr_props.sv``, bound into the write engine in every simulation of the unit
-testbench and of both top levels.
+testbench and of both top levels. For the home node it proves the lock unit (mutual exclusion,
+hand-off in arrival order, no lock-grant lost or duplicated, answers and link-down done within
+bounds) and the ingress scheduler (one take per class, caps, admission, and a bounded wait for each
+class), whose checkers run in every home node simulation.
 
 WLAST and merged-burst checks
 -----------------------------
@@ -665,6 +668,17 @@ in arrival order.
    * - ``test_hn_safety``
      - parity sweeps at every agent and memory channel, every injection point, containment of an
        agent with the others running on, fault log and outputs
+   * - ``test_hn_sweep``
+     - every bit of REQ, SRSP and DAT in at the pins (every bit on one agent per channel, one bit of
+       every byte on the others), of the memory R and B pins and of every injection point, each
+       fault timed to the fault pins and matched to exactly one event
+   * - ``test_hn_fault_loss``
+     - faults that the memory port drops while one of the same source waits: status bits, event
+       count and ``FAULT_FIRST`` [30]
+   * - ``test_hn_credits``, ``test_hn_credit_depth``
+     - one agent holding back its SNP, RSP or DAT out credits, also past the port's snoop queue and
+       in the middle of a line, while the others' snoops, grants, write-acks and read data are timed
+       against a run without the hold, and the held agent's snoops ending through the timeout
    * - ``test_hn_regs``
      - reset values, strobes, ``PSLVERR``, counters, offline, range and lock window, tracker caps,
        the C header against the map
@@ -681,8 +695,10 @@ in arrival order.
        invariants, a flush and link-downs under traffic, the write and read rates, HN3 and HN5, and
        the eviction of a line the bridge owns behind an older write
 
-The transaction table and snoop filter have unit testbenches of their own (``make unit-hn_trk``,
-``make unit-hn_sf``) with behavioural models of their neighbours.
+The transaction table, snoop filter and lock unit have unit testbenches of their own (``make
+unit-hn_trk``, ``make unit-hn_sf``, ``make unit-hn_lock``) with behavioural models of their
+neighbours. The lock unit's bench also checks its outputs while reset is held, which the top level
+cannot see, since the top combines its link-down done with the snoop filter's walk.
 
 Coverage of the home node
 ~~~~~~~~~~~~~~~~~~~~~~~~~

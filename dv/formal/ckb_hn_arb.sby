@@ -30,7 +30,7 @@ opt -full
 opt_dff -sat
 opt -full
 opt_clean
-arb_safe: select -set keep c:*p_arb_one_* c:*p_arb_up c:*p_arb_adm_* c:*p_arb_cap c:*p_arb_free c:*p_arb_wr_gap c:*p_arb_rel_room
+arb_safe: select -set keep c:*p_arb_one_* c:*p_arb_up c:*p_arb_adm_* c:*p_arb_cap c:*p_arb_free c:*p_arb_wr_gap c:*p_arb_wr_cap c:*p_arb_rel_room
 arb_acq_turn: select -set keep c:*p_arb_acq_turn
 arb_rel_turn: select -set keep c:*p_arb_rel_turn
 arb_reach: select -set keep t:$cover

@@ -184,7 +184,8 @@ module ckb_hn_arb
   // RELEASE CLASS
   // A write-line needs a free write entry, and none is taken right after a write-line, because
   // the table's free entry does not yet show that admission. It also needs its agent below that
-  // agent's write cap.
+  // agent's write cap. The heads are served in order of last service rather than in rotation,
+  // because a rotation can pass a waiting write-line in every cycle in which it could be taken.
   logic                                    adm_rel_valid_q;
   ckb_hn_req_t                             adm_rel_q;
   logic        [   WrEntW-1:0]             adm_rel_entry_q;
@@ -236,17 +237,47 @@ module ckb_hn_arb
     end
   end
 
-  ckb_rr_arb #(
-      .N(NumAgents)
-  ) u_rel_pick (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (rel_req),
-      .advance_i  (rel_gnt_valid),
-      .gnt_o      (rel_gnt),
-      .gnt_idx_o  (rel_gnt_idx),
-      .gnt_valid_o(rel_gnt_valid)
-  );
+  // Service order
+  // One bit per pair of agents, set while the lower one goes first. The agent served goes behind
+  // every other, so the pairs keep a total order.
+  logic [NumAgents-1:0][NumAgents-1:0] rel_before;  // bit b of row a set while a goes first
+
+  for (genvar a = 0; a < NumAgents; a++) begin : g_rel_order
+    for (genvar b = 0; b < NumAgents; b++) begin : g_pair
+      if (a < b) begin : g_bit
+        logic first_q;
+
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            first_q <= 1'b1;
+          end else if (rel_gnt[a] || rel_gnt[b]) begin
+            first_q <= rel_gnt[b];
+          end
+        end
+
+        assign rel_before[a][b] = first_q;
+        assign rel_before[b][a] = !first_q;
+      end else if (a == b) begin : g_self
+        assign rel_before[a][b] = 1'b1;
+      end
+    end
+  end
+
+  // An agent is served when no requesting agent goes before it
+  for (genvar a = 0; a < NumAgents; a++) begin : g_rel_gnt
+    assign rel_gnt[a] = rel_req[a] && ((rel_req & ~rel_before[a]) == '0);
+  end
+
+  assign rel_gnt_valid = (rel_req != '0);
+
+  always_comb begin
+    rel_gnt_idx = '0;
+    for (int unsigned a = 0; a < NumAgents; a++) begin
+      if (rel_gnt[a]) begin
+        rel_gnt_idx = IdxW'(a);
+      end
+    end
+  end
 
   always_comb begin
     rel_pick     = '0;
@@ -367,6 +398,8 @@ module ckb_hn_arb
         fault_d.index = 8'(range_cand_agent[c]);
       end
     end
+    // A range error of a class whose earlier one still waits is dropped, and marked as lost
+    fault_d.lost = (range_event & range_pend_q & ~range_gnt) != '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -401,6 +434,7 @@ module ckb_hn_arb
   `CKB_ASSERT(a_agents_range, (NumAgents >= 1) && (NumAgents <= MaxAgents))
   `CKB_ASSERT(a_acq_onehot, $onehot0(acq_gnt))
   `CKB_ASSERT(a_rel_onehot, $onehot0(rel_gnt))
+  `CKB_ASSERT(a_rel_served, rel_gnt_valid |-> (rel_gnt != '0))
   `CKB_ASSERT(a_lock_onehot, $onehot0(lock_gnt))
   `CKB_ASSERT(a_acq_grant_valid, (acq_gnt & ~(acq_valid_i & up_i)) == '0)
   `CKB_ASSERT(a_rel_grant_valid, (rel_gnt & ~(rel_valid_i & up_i)) == '0)
