@@ -552,6 +552,9 @@ at every egress.
    * - request outside the served range, coherent request inside the lock window, lock outside it
      - answered with error status, logged
 
+Once memory writes have stopped, a B may still answer a write that was on its way to the pins. Such
+a B is taken, and it is logged as above, with index 0xFF, only when it fails its checks.
+
 A request answered with error status gets two data beats of zeros with ``err`` set (read-once,
 read-shared, read-unique), a grant with ``err`` set (get-ownership), or a lock-grant with ``err``
 set, and leaves the directory unchanged. Such a request is still admitted in order and counts

@@ -344,7 +344,7 @@ raises ``fault_event_o``.
      - ``HFC_MEM_BRESP``
      - memory ``BRESP`` not OKAY
      - fatal, no further memory write, error write-acks, every link taken down until reset
-     - write entry
+     - write entry, 0xFF for a B after the writes stopped
    * - 10
      - ``HFC_MEM_RRESP``
      - memory ``RRESP`` not OKAY
@@ -364,7 +364,7 @@ raises ``fault_event_o``.
      - ``HFC_MEM_BCTL_PAR``
      - memory B control parity, or a B that answers no write
      - fatal, memory writes stop and every link is taken down, as for ``HFC_MEM_BRESP``
-     - write entry, 0xFF for a B that answers no write
+     - write entry, 0xFF for a B that answers no write or comes after the writes stopped
    * - 14
      - ``HFC_SF_PAR``
      - snoop filter RAM read parity
