@@ -45,7 +45,6 @@ module ckb_hn_trk_ans
   logic [ReqTrkW-1:0] grant_idx;
   logic grant_any;
   logic grant_take;
-  logic [ReqTrkW-1:0] grant_sel;
 
   ckb_rr_arb #(
       .N(NumReqTrk)
@@ -60,17 +59,28 @@ module ckb_hn_trk_ans
   );
 
   assign grant_take = grant_any && !bypass_i;
-  assign grant_sel = bypass_i ? bypass_trk_i : grant_idx;
   assign granted_o = grant_take ? grant_onehot : '0;
+
+  // The answer's fields are selected by the one-hot pick, which keeps the arbiter's index encode
+  // and a binary mux off the path from the queues' room to the answer queue.
+  logic [NumReqTrk-1:0] grant_pick;
+
+  assign grant_pick = bypass_i ? (NumReqTrk'(1) << bypass_trk_i) : grant_onehot;
 
   always_comb begin
     grant_valid_o = bypass_i || grant_any;
-    grant_agent_o = agent_i[grant_sel];
+    grant_agent_o = '0;
     grant_o = '0;
     grant_o.op = OP_GRANT;
-    grant_o.err = err_i[grant_sel] || (bypass_i && bypass_err_i);
-    grant_o.txn = txn_i[grant_sel];
-    grant_o.laddr = laddr_i[grant_sel];
+    grant_o.err = bypass_i && bypass_err_i;
+    for (int unsigned t = 0; t < NumReqTrk; t++) begin
+      if (grant_pick[t]) begin
+        grant_agent_o = grant_agent_o | agent_i[t];
+        grant_o.err = grant_o.err | err_i[t];
+        grant_o.txn = grant_o.txn | txn_i[t];
+        grant_o.laddr = grant_o.laddr | laddr_i[t];
+      end
+    end
   end
 
   // MEMORY READS
@@ -149,6 +159,7 @@ module ckb_hn_trk_ans
   // verilator lint_off SYNCASYNCNET
   `CKB_ASSERT_HANDSHAKE(a_mrd, mrd_valid_o, mrd_ready_i, mrd_o)
   `CKB_ASSERT(a_bypass_alone, bypass_i |-> !grant_req_i[bypass_trk_i])
+  `CKB_ASSERT(a_grant_onehot, $onehot0(grant_pick) && (!grant_any || grant_onehot[grant_idx]))
   `CKB_ASSERT(a_check_not_picked, chk_valid_q |-> !mem_req_i[chk_trk_q])
   `CKB_COVER(c_read_blocked, chk_block_o)
   `CKB_COVER(c_bypass_and_pick, bypass_i && grant_any)
