@@ -71,11 +71,12 @@ This is the command CI runs (`.ci/run`, which installs the Python packages of
   loops and bad drivers.
 - `make mutants` runs the deliberate test bugs of `dv/mutants/table.tsv` against the tests named
   there.
-- `make coverage` measures line and branch coverage of the RTL on Verilator, per unit and per
-  variant, and checks the cover points. It reuses the hits that the Verilator runs of `make test`
+- `make coverage` measures line and branch coverage of the RTL on Verilator, per unit, for both
+  variants and the home node, and checks the cover points. It reuses the hits that the Verilator runs of `make test`
   count while they are newer than every source, and adds a Verilator run of every unit testbench.
   Every exclusion is a line of `dv/coverage_waivers.txt` with its reason.
-- `make formal` runs the SymbiYosys proofs of the write engine at four trackers.
+- `make formal` runs the SymbiYosys proofs of the write engine at four trackers and of the home
+  node's lock unit and scheduler.
 
 A test that fails today stays in the suite and is listed in `dv/known_failures.txt`, which does not
 fail the run.
@@ -208,8 +209,8 @@ reasoning or a probe.
   constants, and use only two domains and four lines. Ten of the thirteen properties are bounded (12
   to 30 cycles). The harness allows a failed-domain clear only while the engine is idle and assumes
   a lost link stays down for at least 8 cycles, which was not checked against the link bring-up.
-- `make formal` runs the nine proof tasks in one SymbiYosys run with as many jobs as the machine
-  has cores. A task's 900 s limit runs while it waits for a job, so on a machine with few cores the
+- `make formal` runs three SymbiYosys runs side by side (the write engine's nine tasks, the lock
+  unit's seven and the scheduler's four), each with as many jobs as the machine has cores. A task's 900 s limit runs while it waits for a job, so on a machine with few cores the
   longest tasks (owner about 480 s and commit about 360 s on 8 cores) could time out. Separate runs
   per task were tried and raced on the tool's shared status database, so they were dropped.
 - The Murphi models leave out grant errors and the failed domains that faults in the bridge cause,
@@ -282,7 +283,11 @@ Its register header is `sw/include/ckb_hn_regs.h`. The ID register reads magic 0
   every request in every directory state, owner waits (H5), PENDING and RETURNED handling, and the
   rules H1 to H11 kept toward every agent. Agents keep the rules A1 to A4.
 - 32 request trackers, 4 eviction trackers and 32 write entries behind one line CAM, with per-line
-  chains in admission order and one snoop flit per cycle.
+  chains in admission order and one snoop flit per cycle. Per-agent caps on request trackers and
+  write entries.
+- Snoops and read data are picked only for agents whose port has room, so an agent that holds back
+  its SNP, RSP or DAT out credits delays only itself once the caps share the trackers and write
+  entries out, and its waiting snoops end through the snoop response timeout.
 - A snoop filter of 1,024 sets of 8 ways in four single-port RAM banks, one operation per cycle with
   a same-set hold and a release-class bypass, victim choice among the ways no request holds, and
   eviction by back-invalidation.
@@ -303,27 +308,57 @@ Its register header is `sw/include/ckb_hn_regs.h`. The ID register reads magic 0
 | Get-ownership needing no snoop: REQ pins to grant on the RSP pins | 12 cycles | 11 cycles, 16 of 16 | `make test` (`test_hn_perf`) |
 | Get-ownership invalidating every other agent: SNP flits | one per cycle | one per cycle | `make test` (`test_hn_perf`) |
 | Lock-grant after a lock flit with no holder / after the holder's unlock flit, also with every write entry busy | 8 cycles | 7 / 7 / 7 | `make test` (`test_hn_lock`) |
-| Single-bit parity fault at the pins of every agent and memory channel, and at every injection point, to the fault pins | 16 cycles | 5 to 8 | `make test` (`test_hn_safety`) |
+| Single-bit parity fault at the pins of every agent and memory channel, and at every injection point, to the fault pins (the bits swept are listed under known issues) | 16 cycles | 4 to 11 | `make test` (`test_hn_sweep`, `test_hn_safety`) |
+| One agent holding back its SNP credits with 12 snoops due to it: worst delay of the snoops to two other agents in the same burst, held / not held | the run without the hold, plus 4 cycles | 34 / 52 cycles | `make test` (`test_hn_credit_depth`) |
+| One agent holding back its RSP credits with 40 write-acks waiting, write caps of 8: the bridge's write-ack after its write-line, held / not held | the run without the hold | 61 / 61 cycles | `make test` (`test_hn_credits`) |
+| One agent holding back its DAT out credits in the middle of a line: read latency and rate of the other agents, held against not held | the run without the hold | equal | `make test` (`test_hn_credit_depth`) |
 | Agent link-down to its acknowledge raised again, filter idle / other agents streaming on the walk's bank | 8,240 cycles plus drain | 1,032 / 8,155 | `make test` (`test_hn_review`) |
 | First acknowledge after reset | after the reset walk, within 1,040 cycles | 1,031 cycles | `make test` (`test_hn_link`) |
-| Setup slack at 575 MHz, slow corner, wires by fan-out / expected after layout | 0 ps | +33.6 / +237.0 ps | `make synth-hn` |
-| Cells, registers, RAM macros and area after synthesis | | 236,675 cells, 50,993 registers, 44 macros, 56,600 um2 | `make synth-hn` |
+| Setup slack at 575 MHz, slow corner, wires by fan-out / expected after layout | 0 ps | +17.0 / +224.0 ps | `make synth-hn` |
+| Cells, registers, RAM macros and area after synthesis | | 238,445 cells, 51,766 registers, 44 macros, 57,022 um2 | `make synth-hn` |
 | Full-line writes of the one-port bridge's RTL on agent 0, one ID, memory answering 40 cycles after each address: W channel after the first 200 lines, over 640 lines | 0.90 of 32 B/cycle | 1.000 | `make test` (`test_hn_sys_perf`) |
 | Full-line reads, the same set-up: R channel | 0.90 of 32 B/cycle | 1.000 | `make test` (`test_hn_sys_perf`) |
 | Link-down of an idle agent to its acknowledge raised again, the other three agents streaming through the bridge and CPUs (review case HN3) | 8,240 cycles | 7,964 | `make test` (`test_hn_sys_perf`) |
 | Flush of the bridge under traffic with CPUs on the same lines, to the safe state | 4,000 cycles | 571 | `make test` (`test_hn_sys_links`) |
-| Mutants (deliberate test bugs) of the transaction table, snoop filter, scheduler, agent port, memory port, safety unit and registers, 27 rows | all killed, at most 2 waived | 25 killed, 2 waived | `make mutants` |
+| Mutants (deliberate test bugs) of the home node's eight units, 30 rows | 30 faults, at most 2 waived | 28 killed, 2 waived | `make mutants` |
+| Lines / branches reached, home node RTL, 11 points excluded | 90% / 90% | 99.4% / 98.6% | `make coverage` |
+| RTL cover properties of the home node hit | all, or listed | 99 of 110, the others listed | `make coverage` |
+| Lock unit properties at two agents / scheduler properties at three agents | all proved | 14 of 14, bounded at 10 to 14 cycles / 15 of 15: 13 unbounded, 2 bounded at 16 cycles | `make formal` |
 | Message model / cycle model, states explored | no error, no deadlock | 2,077,993 / 6,203,764 | `make model` |
 
 ### Known issues
 
-- The lock unit's mutant share is not in `make mutants`: M64 (its link-down done out of reset)
-  survived the lock and link tests, and no test or equivalence proof has been added for it yet.
-- Line and branch coverage of the home node's RTL is not measured, no SymbiYosys proof covers it,
-  and it has not been laid out or checked for equivalence. `make synth-hn` shows hold at the fast
-  corner before layout at -1.5 ps, which layout repairs on the bridge but was not run here.
-- The parity sweeps take one bit per byte of the wide flits and beats (the bit moving with the
-  byte) and every parity bit, and every bit of the narrow headers, not every bit.
+- The home node has not been laid out or checked for equivalence. `make synth-hn` shows hold at
+  the fast corner before layout at -0.2 ps, which layout repairs on the bridge but was not run here.
+  Its setup margin with wires by fan-out is thin (+17.0 ps, worst path from the scheduler's
+  admission register into the request trackers), and synthesis moved that figure by about 100 ps
+  between runs whose RTL differed only elsewhere. The RTL just before the grant's one-hot select
+  missed by 93.8 ps on the path from the answer queues' room to an answer queue.
+- Ten of the home node's RTL cover properties are not reached by any test, and are listed with what
+  was tried in `dv/coverage_waivers.txt`. Three of them (`c_rejoin`, `c_dato_no_credit`,
+  `c_out_full`) look unreachable in the current RTL, which was not proven. One of them,
+  `c_unit_contains`, cannot fire as written.
+- The every-bit sweeps take every bit of REQ on agent 0, of SRSP on agent 1 and of DAT in data on
+  agent 2, and one bit of every byte (moving with the byte) of those channels on the other agents.
+  Every header bit of DAT in, every bit of the memory R and B pins and every bit of each injection
+  point are swept. The home checks headers at its egress but carries data parity through, so a flip
+  at injection points 5 (data), 8 and 9 is reported by the agent or memory, not on the home's fault
+  pins. Bits of the AW and AR point that have no AXI pin are seen by nobody. The write buffer's
+  read is not visible at the pins, so its report time (0 to 4 cycles after the first W beat) is a
+  lower bound only.
+- The lock and scheduler proofs are bounded at 10 to 16 cycles (the scheduler's safety properties
+  are unbounded), at two and three agents. Hand-ons among three agents and two link-downs in one
+  cycle are left to simulation, and the lock unit drops without answer a message whose agent's link
+  falls in the cycle after it was taken, which the interface specification allows but the lock
+  section does not state.
+- A lock handed on at a link-down to an agent that never takes its RSP flits keeps the down agent's
+  link-down work open, because a lock-grant is never dropped, so that link-down has no bound of its
+  own.
+- At reset one agent may hold every request tracker and every write entry. The independence of the
+  agents' credits holds only once `TRK_CAP` and `WR_CAP` share them out, and a cap of 0 also stops
+  the agent's releases behind its write-lines. A request of another agent for the same line waits
+  behind a grant or read data that a credit hold keeps from leaving, with no timeout (found by
+  reasoning, not tested).
 - A snoop never overtakes read data at the home's pins, because a read's tracker ends only once its
   data has left, so the data half of review case HN2 cannot be reached from the pins and rule A1 is
   exercised there only by link latency the testbench does not model. The grant half, a snoop
@@ -333,18 +368,18 @@ Its register header is `sw/include/ckb_hn_regs.h`. The ID register reads magic 0
   cycle model runs one set only, so its bank hold and walk bound are not exercised there.
 - The reference model has no rules for memory write errors, so the two tests that cause one check
   fault codes, links and status directly.
-- One SNP output stage serves every agent, so an agent that returns no SNP credits holds up snoops to
-  the others. The memory port has one four-beat DAT out queue for all agents, so a beat picked for
-  an agent whose credits then run out holds up read data to the others until it leaves.
 - A release-class operation can wait at the snoop filter behind one held operation of the table's
   two-entry queue, for at most the set hold, the walk's reserve and one forced walk slot.
 - A tracker whose set was full is retried on a retire in its set, on the end of an eviction and
   every 16 cycles, with no fairness against new admissions. A memory read also waits for write
   entries of its line that are admitted but not yet applied.
-- Fault events can be lost in a storm: the safety unit keeps four waiting faults per source (a lost
-  event still sets its status bit and `FAULT_FIRST` bit 30), the memory port keeps one per internal
-  source, and the transaction table and scheduler fold a repeat of a waiting fault into it, losing
-  its index.
+- Fault events can be lost in a storm: the safety unit keeps four waiting faults per source, the
+  memory port one per internal source, and the agent port, transaction table and scheduler fold a
+  repeat of a waiting fault into it, losing its index. Each loss sets `FAULT_FIRST` [30] and still
+  sets the status bit of its code (`test_hn_fault_loss` for the memory port; the scheduler's case
+  is not reached by a test). After a memory write error a B that fails its checks is reported
+  without an entry index, and one that passes them is taken silently, because it may answer a
+  write that was already on its way to the pins.
 - A walk step that meets a snoop-filter parity error skips that set, so a down agent's bits can
   survive there. The fault is fatal.
 - After a memory write error the writes already on their way to the pins still go out (at most one
