@@ -334,10 +334,12 @@ Its register header is `sw/include/ckb_hn_regs.h`. The ID register reads magic 0
   admission register into the request trackers), and synthesis moved that figure by about 100 ps
   between runs whose RTL differed only elsewhere. The RTL just before the grant's one-hot select
   missed by 93.8 ps on the path from the answer queues' room to an answer queue.
-- Ten of the home node's RTL cover properties are not reached by any test, and are listed with what
-  was tried in `dv/coverage_waivers.txt`. Three of them (`c_rejoin`, `c_dato_no_credit`,
-  `c_out_full`) look unreachable in the current RTL, which was not proven. One of them,
-  `c_unit_contains`, cannot fire as written.
+- Eleven of the home node's RTL cover properties are not reached by any test, and are listed with
+  what was tried in `dv/coverage_waivers.txt`. Three of them (`c_rejoin`, `c_dato_no_credit`,
+  `c_out_full`) look unreachable in the current RTL, which was not proven. Three more are the
+  merge of a repeated fault report in the agent port and in the transaction table (`c_merged`,
+  `c_fault_merged`), and a DAT out beat whose agent goes down while it waits at the head of the
+  memory port's queue (`c_drop_down`).
 - The every-bit sweeps take every bit of REQ on agent 0, of SRSP on agent 1 and of DAT in data on
   agent 2, and one bit of every byte (moving with the byte) of those channels on the other agents.
   Every header bit of DAT in, every bit of the memory R and B pins and every bit of each injection
