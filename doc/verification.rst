@@ -675,6 +675,10 @@ in arrival order.
    * - ``test_hn_fault_loss``
      - faults that the memory port drops while one of the same source waits: status bits, event
        count and ``FAULT_FIRST`` [30]
+   * - ``test_hn_cover_faults``
+     - a fault report merged in an agent port and in the transaction table, a DAT out beat whose
+       agent goes offline at the head of the memory port's queue, and the safety unit's queue of one
+       source overflowing
    * - ``test_hn_credits``, ``test_hn_credit_depth``
      - one agent holding back its SNP, RSP or DAT out credits, also past the port's snoop queue and
        in the middle of a line, while the others' snoops, grants, write-acks and read data are timed

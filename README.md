@@ -322,7 +322,7 @@ Its register header is `sw/include/ckb_hn_regs.h`. The ID register reads magic 0
 | Flush of the bridge under traffic with CPUs on the same lines, to the safe state | 4,000 cycles | 571 | `make test` (`test_hn_sys_links`) |
 | Mutants (deliberate test bugs) of the home node's eight units, 30 rows | 30 faults, at most 2 waived | 28 killed, 2 waived | `make mutants` |
 | Lines / branches reached, home node RTL, 11 points excluded | 90% / 90% | 99.4% / 98.6% | `make coverage` |
-| RTL cover properties of the home node hit | all, or listed | 99 of 110, the others listed | `make coverage` |
+| RTL cover properties of the home node hit | all, or listed | 103 of 110, the others listed | `make coverage` |
 | Lock unit properties at two agents / scheduler properties at three agents | all proved | 14 of 14, bounded at 10 to 14 cycles / 15 of 15: 13 unbounded, 2 bounded at 16 cycles | `make formal` |
 | Message model / cycle model, states explored | no error, no deadlock | 2,077,993 / 6,203,764 | `make model` |
 
@@ -334,12 +334,14 @@ Its register header is `sw/include/ckb_hn_regs.h`. The ID register reads magic 0
   admission register into the request trackers), and synthesis moved that figure by about 100 ps
   between runs whose RTL differed only elsewhere. The RTL just before the grant's one-hot select
   missed by 93.8 ps on the path from the answer queues' room to an answer queue.
-- Eleven of the home node's RTL cover properties are not reached by any test, and are listed with
+- Seven of the home node's RTL cover properties are not reached by any test, and are listed with
   what was tried in `dv/coverage_waivers.txt`. Three of them (`c_rejoin`, `c_dato_no_credit`,
-  `c_out_full`) look unreachable in the current RTL, which was not proven. Three more are the
-  merge of a repeated fault report in the agent port and in the transaction table (`c_merged`,
-  `c_fault_merged`), and a DAT out beat whose agent goes down while it waits at the head of the
-  memory port's queue (`c_drop_down`).
+  `c_out_full`) look unreachable in the current RTL, which was not proven.
+- The test environment applies two DAT in data flips queued for one agent to the same beat, which
+  its reference model does not follow, so `test_hn_cover_faults` holds each flip until the one
+  before it has acted. The test that reaches `c_drop_down` finds its cycles by offsets from the
+  first memory read beat, which the pins cannot tie to the queue's head, and the one that reaches
+  `c_merged` depends on the agent port's fault arbiter starting from reset.
 - The every-bit sweeps take every bit of REQ on agent 0, of SRSP on agent 1 and of DAT in data on
   agent 2, and one bit of every byte (moving with the byte) of those channels on the other agents.
   Every header bit of DAT in, every bit of the memory R and B pins and every bit of each injection
