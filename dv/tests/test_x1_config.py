@@ -4,9 +4,13 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from dv.env.env import X1Env, random_burst, random_strobes
+from dv.env.fabric import FlitLog
 from dv.model import bridge as bm
+from dv.model.flit import OP_GRANT
+from window_common import WINDOW_CHANGE_LIMIT, WRITES_IN_FLIGHT, timed_apply, writes_in_flight
 
 LIMIT_US = 400
+GRANT_HOLD = 150  # extra cycles on each grant, so that every get-ownership is out before the first
 
 
 @cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
@@ -158,20 +162,30 @@ async def window_miss(dut):
 
 @cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
 async def window_change_with_writes_in_flight(dut):
-    env = X1Env(dut, seed=36, backpressure=0.2)
+    env = X1Env(dut, seed=36, backpressure=0.2, home_options=dict(req_credits=64))
     await env.start()
+    flits = FlitLog(env.fabric)
     rng = random.Random(36)
+    await env.set_window(1, bm.Window(en=True, size_log2=16, base=0x800, target=0x900), apply=False)
 
-    # 48 one-line writes in flight, then a window change on the same port
-    for number in range(48):
-        env.write(awid=rng.randrange(8), addr=0x10_0000 + 64 * number, length=2)
-    await env.fabric.wait_for(lambda: int(dut.aw_count.value) >= 16, 2000, "writes in flight")
-    start = env.fabric.now()
-    await env.set_window(1, bm.Window(en=True, size_log2=16, base=0x800, target=0x900))
-    took = env.fabric.now() - start
-    dut._log.info("window change with writes in flight took %d cycles (limit 2000)", took)
-    if took > 2000:
-        env.error(f"window change took {took} cycles, the limit is 2,000")
+    # 48 one-line writes, each grant held until every get-ownership is out
+    lines = set()
+    for number in range(WRITES_IN_FLIGHT):
+        line = 0x10_0000 + 64 * number
+        lines.add(line)
+        env.home.delay_next(OP_GRANT, line, GRANT_HOLD)
+        env.write(awid=rng.randrange(8), addr=line, length=2)
+
+    def in_flight():
+        return writes_in_flight(flits, lines, int(dut.aw_count.value), len(env.b_cycles))
+
+    await env.fabric.wait_for(lambda: min(in_flight()) >= WRITES_IN_FLIGHT, 1000,
+                              "48 writes in flight")
+    took, loaded = await timed_apply(env, in_flight)
+    dut._log.info("window change with %d get-ownerships and %d AWs without B outstanding at "
+                  "CMD.apply took %d cycles (limit %d)", *loaded, took, WINDOW_CHANGE_LIMIT)
+    if took > WINDOW_CHANGE_LIMIT:
+        env.error(f"window change took {took} cycles, the limit is {WINDOW_CHANGE_LIMIT}")
     env.write(awid=1, addr=0x80_0040, length=2)
     await env.wait_all()
     env.check_memory()

@@ -4,10 +4,13 @@ import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
 from dv.env.env_x4 import PORTS, QOS_RESET, X4Env, qos_value, random_burst
+from dv.env.fabric import FlitLog
 from dv.model import bridge as bm
+from dv.model.flit import OP_GRANT
+from window_common import WINDOW_CHANGE_LIMIT, WRITES_IN_FLIGHT, timed_apply, writes_in_flight
 
 LIMIT_US = 600
-WINDOW_CHANGE_LIMIT = 2000
+GRANT_HOLD = 250  # a line of a 128-bit port takes four W beats, so the port fills more slowly
 RUNNING_GAP = 128  # longest pause of W beats on a port that keeps running
 
 
@@ -62,16 +65,35 @@ async def domain_numbers_per_port(dut):
 
 @cocotb.test(timeout_time=LIMIT_US * 2, timeout_unit="us")
 async def window_change_on_one_port(dut):
-    env = X4Env(dut, seed=133, backpressure=0.1, gaps=0.1)
+    env = X4Env(dut, seed=133, backpressure=0.1, gaps=0.1, home_options=dict(req_credits=64))
     await env.start()
+    flits = FlitLog(env.fabric)
     rng = random.Random(133)
     changed = 0
     others = [port for port in range(PORTS) if port != changed]
 
-    # 48 one-line writes in flight on the changed port, steady traffic on the others
-    for number in range(48):
-        env.write(awid=rng.randrange(16), addr=base_of(changed) + 64 * number, length=4,
-                  port=changed)
+    # Caps that let the changed port hold every write tracker, and its new window in the shadow
+    caps = dict(QOS_RESET, wr_trk=WRITES_IN_FLIGHT, wr_slot=WRITES_IN_FLIGHT)
+    await env.set_qos(changed, qos_value(**caps))
+    await env.set_window(1, bm.Window(en=True, size_log2=16, base=0x800, target=0x900),
+                         apply=False, port=changed)
+
+    # 48 one-line writes on the changed port, each grant held until every get-ownership is out
+    lines = set()
+    for number in range(WRITES_IN_FLIGHT):
+        line = base_of(changed) + 64 * number
+        lines.add(line)
+        env.home.delay_next(OP_GRANT, line, GRANT_HOLD)
+        env.write(awid=rng.randrange(16), addr=line, length=4, port=changed)
+    side = env.ports[changed]
+
+    def in_flight():
+        return writes_in_flight(flits, lines, int(side.check["aw_count"].value), len(side.b_cycles))
+
+    await env.fabric.wait_for(lambda: min(in_flight()) >= WRITES_IN_FLIGHT, 2000,
+                              "48 writes in flight")
+
+    # Steady traffic on the other ports from the apply on
     for _ in range(300):
         port = rng.choice(others)
         awid = rng.randrange(16)
@@ -80,7 +102,6 @@ async def window_change_on_one_port(dut):
         if rng.random() < 0.3:
             env.read(arid=rng.randrange(16), port=port,
                      **random_burst(rng, base_of(port) + 0x10_0000, 0x4000, max_length=8))
-    await env.fabric.wait_for(lambda: int(dut.s0_aw_count.value) >= 16, 2000, "writes in flight")
 
     # Handshakes of the other ports while the transfer runs
     seen = {port: [] for port in others}
@@ -100,13 +121,12 @@ async def window_change_on_one_port(dut):
 
     watcher = cocotb.start_soon(watch())
     start = env.fabric.now()
-    await env.set_window(1, bm.Window(en=True, size_log2=16, base=0x800, target=0x900),
-                         port=changed)
-    took = env.fabric.now() - start
+    took, loaded = await timed_apply(env, in_flight)
     running[0] = False
     await watcher
-    dut._log.info("window change on port %d with writes in flight took %d cycles (limit %d)",
-                  changed, took, WINDOW_CHANGE_LIMIT)
+    dut._log.info("window change on port %d with %d get-ownerships and %d AWs without B "
+                  "outstanding at CMD.apply took %d cycles (limit %d)", changed, *loaded, took,
+                  WINDOW_CHANGE_LIMIT)
     if took > WINDOW_CHANGE_LIMIT:
         env.error(f"window change took {took} cycles, the limit is {WINDOW_CHANGE_LIMIT}")
     for port in others:
