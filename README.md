@@ -102,7 +102,7 @@ same result, on Verilator.
 | The same on the four-port variant over four ports / over two ports | 0.90 of 32 B/cycle | 0.979 (0.990) / 0.978 (0.980) | `make test` (`test_x4_perf`) |
 | Spread of the finish of ports with equal weights and equal work, four / two ports | a few percent (the test allows 3% of the run) | 2.4% / 1.9% | `make test` (`test_x4_perf`) |
 | 32-byte writes to consecutive addresses / 64-byte bursts at a 2-byte offset, one ID, through the merge: W beats per cycle after the first quarter (useful bytes of 32 per cycle) | near full rate, read as 0.90 W beats per cycle | 0.643 (0.643), missed / 1.000 (0.669) | `make test` (`test_x1_merge`) |
-| Window change with 48 writes in flight: one-port with three CPUs on the same lines / one-port / four-port with the other ports running | 2,000 cycles | 340 / 200 / 436 | `make test` (`test_x1_flush`, `test_x1_config`, `test_x4_config`) |
+| Window change with 48 writes in flight (48 get-ownerships outstanding at `CMD.apply`): one-port with three CPUs on the same lines / one-port / four-port with the other ports running | 2,000 cycles | 340 / 293 / 395 | `make test` (`test_x1_flush`, `test_x1_config`, `test_x4_config`) |
 | Flush with 48 writes and 48 reads in flight, one-port, fabric answers held 300 / 3,000 cycles | 4,000 cycles | 371 / 1,032 | `make test` (`test_x1_flush`) |
 | Flush under random traffic, one-port / four-port | 4,000 cycles | 91 / 88 | `make test` (`test_x1_config`, `test_x4_reset`) |
 | Single-bit parity fault to the fault pins, every parity bit at the AXI pins, every bit of the inbound flits and of injection points 0 to 10 | 16 cycles | 2 to 5 | `make test` (`test_x1_sweep`, `test_x1_points`) |
