@@ -199,10 +199,10 @@ Fault outputs
      - Meaning
    * - ``fault_irq_o``
      - 1
-     - high while any fault status bit enabled in ``FAULT_IRQ_EN`` is set
+     - high while any fault status bit enabled in ``FAULT_IRQ_EN`` is set, one cycle after the bit
    * - ``fault_fatal_o``
      - 1
-     - high while any fatal fault status bit is set
+     - high while any fatal fault status bit is set, one cycle after the bit
    * - ``fault_event_o``
      - 1
      - one-cycle pulse for each cycle in which a fault is reported
@@ -283,10 +283,10 @@ Each line becomes one of three entries for the write engine:
   boundary with zero strobes on one side writes only the other line.
 - dropped, when it is not performed. It is resolved with SLVERR or DECERR.
 
-A burst that is not performed at all (address or attribute parity error, window miss, or the safe
-state) becomes a single dropped entry. After a W parity error the faulty line and every later line
-of the burst become one dropped entry, the remaining beats are consumed, and lines handed on earlier
-stay written.
+A burst that is not performed at all (address or attribute parity error, window miss, a shape the
+bridge does not perform, or the safe state) becomes a single dropped entry. After a W parity error
+the faulty line and every later line of the burst become one dropped entry, the remaining beats are
+consumed, and lines handed on earlier stay written.
 
 Bursts of a shape the bridge does not perform are answered SLVERR without fabric traffic and without
 a fault: a reserved BURST code, a WRAP length other than 2, 4, 8 or 16 beats, a WRAP start address not
@@ -421,8 +421,9 @@ Read path
 The front end splits each read burst into line pieces in the same way as writes. Each piece takes a
 read tracker and two reorder-buffer rows and issues read-once. Data beats may arrive in any order.
 R beats are returned per ID in AR order. Bursts of different IDs may interleave only at piece
-boundaries, and the beats of one piece go out back to back. Narrow and unaligned beats take their
-lanes from the line as AXI places them. Read data keeps the parity it arrived with.
+boundaries. No beat of another burst goes out between the beats of one piece, and on the four-port
+variant idle cycles can come between them. Narrow and unaligned beats take their lanes from the line
+as AXI places them. Read data keeps the parity it arrived with.
 
 .. list-table::
    :header-rows: 1
@@ -433,9 +434,12 @@ lanes from the line as AXI places them. Read data keeps the parity it arrived wi
    * - normal
      - OKAY
      - from the home
-   * - DAT in data parity error, DAT in error status, or reorder-buffer parity error
+   * - DAT in data parity error or DAT in error status
      - SLVERR
-     - as received or stored, with its parity
+     - as received, with its parity
+   * - reorder-buffer parity error
+     - SLVERR for the beats read from the failing row, the rest of the piece keeps its response
+     - as stored, with its parity
    * - window miss
      - DECERR
      - zero, correct parity
@@ -448,7 +452,9 @@ of the line at the home, even while writes to that line race the read.
 
 A read that is not performed is answered with every beat of the burst, in order with the other
 bursts of its ID. When a flush ends a read by force, each piece still waiting returns SLVERR with zero
-data and correct parity, in per-ID order, and late data for it is dropped without a fault.
+data and correct parity, in per-ID order, and late data for it is dropped without a fault. A piece
+whose data arrived before a forced end returns it OKAY, also after pieces of its burst that ended by
+force.
 
 Fabric messages
 ---------------
@@ -708,7 +714,8 @@ A tracker that answered PENDING always ends its ownership with a release-class m
 arrives after its get-ownership was snooped is ended at once: the line commits if its tracker is the
 head, and is released with a retry counted otherwise. After ``RETRY_MAX`` give-ups (register, reset
 4) a tracker issues its final get-ownership only when it is the head of its chain. A head tracker is
-never given up, so every write completes after at most ``RETRY_MAX + 1`` grants.
+never given up, so every write completes after at most ``RETRY_MAX + 1`` grants, with ``RETRY_MAX``
+the largest value it has held since the line's first get-ownership.
 
 Performance
 -----------
@@ -854,15 +861,26 @@ To sustain 0.45 lines per cycle, the fabric must grant at least 0.45 (*L* + 3) c
 class and 0.9 (*L* + 3) credits on DAT out, rounded up, where *L* is its own credit loop in cycles
 from a flit on the bridge's pins to the credit pulse that returns it. A loop of 61 cycles, as in the
 test, needs 29 and 58. Because a pool counts at most 64 credits, DAT out holds the rate only for
-*L* up to 68 cycles and each REQ class for *L* up to 139. To reach the ceiling of 0.5 lines per cycle
-the pools need 0.5 (*L* + 3) and *L* + 3 credits.
+*L* up to 68 cycles and each REQ class for *L* up to 139. These counts leave no margin. With exactly
+them, full-line writes sustained 0.889 to 0.906 of 32 bytes per cycle on the one-port variant and
+0.889 to 0.902 on the four-port variant over four ports, at loops of 21, 61 and 68 cycles. To reach
+the ceiling of 0.5 lines per cycle the pools need 0.5 (*L* + 3) and *L* + 3 credits.
 
 The home's round trip *R*, from get-ownership on the pins to grant on the pins, must stay at or below
-95 cycles, so that the 48 trackers cover 0.45 lines per cycle with the 12 cycles that a line spends in
-the bridge. Time that lines of one chain wait for each other counts against the same budget.
+93 cycles on the one-port variant and 88 cycles on the four-port variant, so that the 48 trackers
+cover 0.45 lines per cycle. With the credits of the performance test and a 61-cycle credit loop,
+full-line writes sustained 0.905 at *R* = 93 and 0.898 at 94 on the one-port variant, and 0.913 at
+88 on the four-port variant over four ports. Time that lines of one chain wait for each other counts
+against the same budget.
 
-A write burst slot is held from the burst's first line to its B handshake, which adds the write-ack's
-round trip to the tracker's lifetime. In a run of the four-port weight test (``test_x4_perf``) with
+The figures of the two paragraphs above come from the write-rate tests of ``test_x1_perf`` and
+``test_x4_perf`` run with the round trip, credit loop and credits changed. Those settings are not
+part of ``make test``.
+
+A write burst slot is held from the burst's first line until its B enters the port's two-entry
+output buffer, so its number can be used again up to two B responses before their handshake on the
+pins. The port's slot cap counts the burst until the B handshake, which adds the write-ack's round
+trip to the tracker's lifetime. In a run of the four-port weight test (``test_x4_perf``) with
 the port at weight 2 limited to 24 slots, that port carried 0.153 one-line bursts per cycle, so a slot
 was held about 157 cycles. A port's share of full-line writes therefore needs about 157 slots per line
 per cycle, and with the reset cap of 24 slots one port carries at most about 0.15 lines per cycle
@@ -983,8 +1001,10 @@ the read engine, the fabric port, the controller, the watchdog and a forced time
 
 Timeouts count in ticks of a free-running prescaler of ``TICK_DIV`` cycles. A grant, write-ack or
 read data still missing after ``TIMEOUT`` ticks is a fatal timeout. The detection time therefore
-varies by up to one tick. A ``TIMEOUT`` of zero turns the timeouts off. A read's age counts from the
-allocation of its tracker, so time spent waiting for an acquire credit is included.
+varies by up to one tick. A ``TIMEOUT`` of zero turns the timeouts off. A new ``TICK_DIV`` takes
+effect after the next tick, and 0 or 1 ticks every cycle. A grant's age counts from the issue of its
+get-ownership inside the bridge and a read's age from the allocation of its tracker, so time spent
+waiting for an acquire credit is included in both.
 
 A DAT in beat whose ``txn`` is 48 or more, names an idle tracker, repeats a beat already received,
 or arrives before its read-once was sent is a protocol fault, and the beat is dropped. A grant to a
@@ -1039,7 +1059,8 @@ next one that enters. With RREADY low, up to two beats of a read can be ahead of
    * - 13
      - a forced grant timeout
    * - 14
-     - a forced watchdog sequence error
+     - a forced watchdog sequence error, on the next ordered write-line of a domain whose starting
+       point is already set. The flip stays armed until one comes.
 
 ``INJ_CTRL.bit`` counts from bit 0 of the transfer as listed below, least significant field first.
 A bit number past the end of the transfer flips nothing.
@@ -1074,14 +1095,17 @@ Windows, domain modes and QoS have a shadow copy that software writes freely. Wr
 controller stops AW and AR acceptance on those ports only. W data of accepted bursts still flows. It
 waits until every burst of those ports has been answered and no line or read piece of theirs is left
 in the engines, copies shadow to active, and reopens them. Other ports keep running. A window change
-with 48 writes in flight completes within 2,000 cycles. A shadow write made during a transfer is not
-lost, because it marks the port for the next transfer.
+with 48 writes in flight completes within 2,000 cycles. A shadow write made during a transfer but
+before its copy is taken by that copy and leaves no mark. One made in the copy cycle or later marks
+the port for the next transfer.
 
-- The ports of a transfer close the cycle after the ``CMD.apply`` write. All of them are copied in the
-  same cycle, at least 4 cycles later and once every one of them is idle, so a transfer applies whole
-  or not at all.
-- An apply while a transfer runs adds the newly written ports to it. An apply with no written port is
-  DONE at once.
+- The ports of a transfer close in the second cycle after the ``CMD.apply`` write's access phase. A
+  request taken in the cycle before uses the old configuration. All of them are copied in the same
+  cycle, at least 4 cycles later and once every one of them is idle, so a transfer applies whole or
+  not at all.
+- An apply while a transfer runs adds the newly written ports to it. An apply that takes effect in
+  the copy cycle of a running transfer starts a new transfer for the ports still marked. An apply
+  with no written port is DONE at once.
 - A flush during a transfer aborts it, and the aborted ports stay marked as written.
 
 The QoS weight and caps act in the port arbiter of the four-port variant. On the one-port variant
@@ -1105,7 +1129,7 @@ weights, among the trackers that are ready to commit.
      - the engine resolves it without a tracker, or its tracker ends
    * - write burst slots
      - the burst's first line is sent
-     - the B handshake
+     - the B handshake (the slot number is freed when the B enters the port's output buffer)
    * - read trackers
      - the arbiter sends the read piece
      - the piece's last R beat leaves
@@ -1128,8 +1152,11 @@ Flush and safe state
 
 A fatal fault or ``CMD.flush`` starts a flush:
 
-1. Every port stops accepting AW and AR. W data of accepted bursts is still taken, and its lines end
-   SLVERR without taking a tracker. Lines already in the commit pipeline are still written. A read
+1. From the second cycle after the ``CMD.flush`` write's access phase, or after the
+   ``fault_event_o`` pulse of a fatal fault, every port stops accepting AW and AR. A request taken
+   before then counts as accepted before the flush. W data of accepted bursts is still taken, and
+   its lines end SLVERR without taking a tracker. Lines already in the commit pipeline are still
+   written. A read
    piece that has not taken a read tracker ends SLVERR without a read-once, because the front end
    can still be splitting a burst accepted earlier, and on the four-port variant a cap can hold a
    piece back, until after the flush is complete. Such a burst can return OKAY beats and then
@@ -1137,7 +1164,8 @@ A fatal fault or ``CMD.flush`` starts a flush:
    way, every later piece of that burst also ends SLVERR without a read-once, even if it takes its
    tracker after resume, because a burst whose data was partly replaced cannot be trusted. A
    burst accepted before the flush whose first piece takes its tracker after resume is read
-   normally.
+   normally. W data of a burst accepted before the flush that arrives after resume is written
+   normally, unless its domain is failed.
 2. Trackers that have not committed end without writing. Owned lines are released, outstanding
    get-ownerships are released once granted, and lines not yet requested are dropped. Committed lines
    wait for their write-ack and read trackers wait for their data. Releases and write-lines waiting
@@ -1153,8 +1181,10 @@ A fatal fault or ``CMD.flush`` starts a flush:
 The flush limit is counted from the cycle the bridge enters the flush, and a limit of zero forces the
 end at once. The flush is complete when no write tracker but a parked one is busy, no read tracker
 waits for data, no ownership is held and nothing is outstanding on the fabric. Read data and pieces
-that wait for RREADY do not hold it open. It completes within 4,000 cycles. The bridge is then in
-the safe state.
+that wait for RREADY do not hold it open. It completes within ``FLUSH_LIMIT`` + 8 cycles of the
+``CMD.flush`` write's access phase or of the fatal fault's ``fault_event_o`` pulse (1,032 cycles at
+the reset limit), so within 4,000 cycles while ``FLUSH_LIMIT`` is at most 3,992. The bridge is then
+in the safe state.
 Ports accept requests again and answer each with SLVERR (every R beat, and one B per write burst after
 its W data) without fabric traffic, and snoops are still answered. Remaining W beats of earlier bursts
 are consumed and those bursts are answered at the pace the master sets.

@@ -60,7 +60,8 @@ Register map
      - ``FLUSH_LIMIT``
      - RW
      - 0x0000_0400
-     - [15:0] cycles of flush before outstanding transactions are ended by force
+     - [15:0] cycles of flush before outstanding transactions are ended by force. The flush completes
+       within 4,000 cycles for a limit of at most 3,992.
    * - 0x014
      - ``TIMEOUT``
      - RW
