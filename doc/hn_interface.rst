@@ -397,7 +397,8 @@ then:
    message, and then writes the entry's new state without *a* (a get-ownership or read-unique still
    clears the sharers). One that waits for memory ends without sending data. Write entries of *a*
    already applied finish their memory writes and their write-acks are dropped. A release-class
-   message of *a* that is decided after the link went down is stale and is dropped;
+   message of *a* that is decided after the link went down is stale: it is counted, logged as
+   ``HFC_STALE`` and dropped;
 4. walks every set of the snoop filter and clears *a* from every entry. The walk takes idle filter
    slots and at least one slot in every 8 cycles on average however busy the filter is, a slot that
    was held back being paid back by a shorter gap after it, so it ends at most 8,240 cycles after the
@@ -502,8 +503,8 @@ Performance
    * - get-ownership that invalidates every other agent
      - one SNP flit per cycle
    * - lock with no holder, or hand-off on the holder's unlock
-     - lock-grant at most 8 cycles after the lock flit or the unlock flit, also while every write
-       entry is busy
+     - lock-grant at most 8 cycles after the lock flit or the unlock flit when no other lock message
+       is taken ahead of it, one cycle more for each that is, also while every write entry is busy
    * - fault report
      - at most 16 cycles after the flit, beat or RAM read that carries it
 
@@ -534,7 +535,8 @@ at every egress.
    * - snoop response timeout
      - agent's link taken down, fatal in the log
    * - memory ``RRESP`` not OKAY
-     - data sent with error status, logged
+     - data sent with error status, logged. The directory is updated as if the read had
+       succeeded, so the requester holds the line
    * - memory R data parity
      - data sent with its parity as received, logged
    * - memory R control parity, an R beat that answers no read or has the wrong ``RLAST``, memory

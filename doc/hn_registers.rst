@@ -357,7 +357,7 @@ raises ``fault_event_o``.
      - request tracker
    * - 12
      - ``HFC_MEM_RCTL_PAR``
-     - memory R control parity
+     - memory R control parity, or an R beat that answers no read or has the wrong ``RLAST``
      - fatal
      - ``RID`` as received
    * - 13

@@ -296,8 +296,8 @@ Its register header is `sw/include/ckb_hn_regs.h`. The ID register reads magic 0
 - Link-down of one agent (H8) with a walk that clears it from every entry in at most 8,240 cycles
   under full traffic, per-agent containment of untrusted agents, and a fatal stop on a memory write
   error.
-- Hardware-queued locks, four nodes per agent, granted in arrival order, with unlocks that never wait
-  behind write-lines.
+- Hardware-queued locks, four nodes per agent, granted in the order the lock unit takes the lock
+  messages (waiting ones in rotation by agent), with unlocks that never wait behind write-lines.
 - Fault log, fault outputs and one-shot error injection at every channel and RAM read, as on the
   bridge, and an APB4 register file with counters.
 
