@@ -168,7 +168,7 @@ async def window_change_with_writes_in_flight(dut):
     rng = random.Random(36)
     await env.set_window(1, bm.Window(en=True, size_log2=16, base=0x800, target=0x900), apply=False)
 
-    # 48 one-line writes, each grant held until every get-ownership is out
+    # 48 one-line writes, each grant held back long enough for all 48 get-ownerships to go out
     lines = set()
     for number in range(WRITES_IN_FLIGHT):
         line = 0x10_0000 + 64 * number

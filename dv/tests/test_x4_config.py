@@ -78,7 +78,7 @@ async def window_change_on_one_port(dut):
     await env.set_window(1, bm.Window(en=True, size_log2=16, base=0x800, target=0x900),
                          apply=False, port=changed)
 
-    # 48 one-line writes on the changed port, each grant held until every get-ownership is out
+    # 48 one-line writes on the changed port, grants held back long enough for all to go out
     lines = set()
     for number in range(WRITES_IN_FLIGHT):
         line = base_of(changed) + 64 * number
