@@ -383,7 +383,8 @@ module ckb_fe_ax
       out_d.act = ACT_MUTE;
     end else if (head_slot.attr_bad || head_slot.miss || shape_bad || safe_i) begin
       out_d.act  = ACT_SKIP;
-      out_d.resp = (head_slot.miss && !safe_i) ? AXI_RESP_DECERR : AXI_RESP_SLVERR;
+      out_d.resp = (head_slot.miss && !head_slot.attr_bad && !safe_i) ? AXI_RESP_DECERR :
+          AXI_RESP_SLVERR;
     end
   end
 

@@ -432,7 +432,7 @@ module fe_bench
       e.kind  = WL_DROP;
       e.first = 1;
       e.last  = 1;
-      e.resp  = (w < 0 && !safe) ? AXI_RESP_DECERR : AXI_RESP_SLVERR;
+      e.resp  = (w < 0 && !addr_bad && !safe) ? AXI_RESP_DECERR : AXI_RESP_SLVERR;
       e.lpar  = '1;
       e.laddr = 34'(walk_last(x, b) >> 6);
       e.apar  = par_addr({e.laddr, 6'd0}) ^ b.flip[4:0];
@@ -548,7 +548,7 @@ module fe_bench
     e.fixed = (b.burst == 0);
     if (addr_bad || w < 0 || shape_bad || safe) begin
       e.err = 1;
-      e.resp = (w < 0 && !safe) ? AXI_RESP_DECERR : AXI_RESP_SLVERR;
+      e.resp = (w < 0 && !addr_bad && !safe) ? AXI_RESP_DECERR : AXI_RESP_SLVERR;
       e.laddr = 34'(x >> 6);
       e.apar = par_addr({e.laddr, 6'd0}) ^ b.flip[4:0];
       e.offset = x[5:0];
@@ -1067,6 +1067,7 @@ module fe_bench
 
   initial begin
     ax_t b;
+    int par_bits[7] = '{0, 1, 2, 3, 4, 8, 9};  // address bytes, cache, protection
     done_o = 0;
     for (int c = 0; c < 32; c++) begin
       exp_fault[c]  = 0;
@@ -1211,6 +1212,26 @@ module fe_bench
     both(b, 0);
     wait_idle();
     check_faults("windows");
+
+    // Address or attribute parity on a miss is answered SLVERR
+    win[0] = '{en: 1, size_log2: 32, base: 0, target: 0};
+    for (int w = 1; w < 4; w++) win[w].en = 0;
+    @(negedge clk);
+    apply_windows();
+    repeat (2) @(posedge clk);
+    foreach (par_bits[i]) begin
+      b = mk(i, 40'h05_0000_0000 + 40'(i * 4096), Parts - 1, BusLog2, 1);
+      b.flip[par_bits[i]] = 1;
+      both(b, 0);
+    end
+    both(mk(7, 40'h05_0001_0000, Parts - 1, BusLog2, 1), 0);
+    wait_idle();
+    check_faults("parity on a miss");
+    win[0] = '{en: 1, size_log2: 20, base: 40'h00_0010_0000, target: 40'h51_2340_0000};
+    for (int w = 1; w < 4; w++) win[w].en = 1;
+    @(negedge clk);
+    apply_windows();
+    repeat (2) @(posedge clk);
 
     // In the safe state a miss is still logged, and answered SLVERR
     @(negedge clk);
