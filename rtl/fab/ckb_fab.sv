@@ -387,7 +387,8 @@ module ckb_fab
   );
 
   // A checked snoop goes straight to the engine when the buffer is empty, to keep the snoop
-  // response within its cycle budget. It is buffered only if the engine does not take it.
+  // response within its cycle budget. It is buffered only if the engine does not take it. Snoops
+  // are dropped once the link is down, because their answers would go out on the next link.
   assign snp_new    = snp_chk_valid && !snp_hdr_err && link_ok;
   assign snp_bypass = snp_new && !snp_pop_valid && snp_ready_i;
   assign snp_push   = snp_new && !snp_bypass;
@@ -460,7 +461,9 @@ module ckb_fab
   );
 
   // The engines take a response every cycle, so the credit returns as the flit leaves the check.
-  assign rsp_valid_o = rsp_chk_valid && !rsp_hdr_err && link_ok;
+  // A flit taken in the last cycle of the link is passed on, because the fabric sent it while the
+  // link was up.
+  assign rsp_valid_o = rsp_chk_valid && !rsp_hdr_err;
   assign rsp_flit_o  = rsp_chk_flit;
 
   ckb_fab_rx_crd #(
@@ -521,7 +524,7 @@ module ckb_fab
       .data_err_o(dati_data_err)
   );
 
-  assign dati_valid_o = dati_chk_valid && !dati_hdr_err && link_ok;
+  assign dati_valid_o = dati_chk_valid && !dati_hdr_err;
   assign dati_hdr_o   = dati_chk_data[HalfW+:DatHdrW];
   assign dati_data_o  = dati_chk_data[HalfW-1:0];
   assign dati_par_o   = dati_chk_par[HalfBytes-1:0];

@@ -77,8 +77,7 @@ module ckb_wr
   localparam int unsigned RowAddrW = TrkIdxW + 1;
 
   // LINK LOSS
-  // Taken through two flops, so the loss reaches every tracker from a register. Responses of the
-  // first cycle without the link are dropped at the input.
+  // Taken through two flops, so the loss reaches every tracker from a register.
   logic link_up_q, link_up_q2;
   logic link_lost;
 
@@ -123,7 +122,7 @@ module ckb_wr
       rsp_valid_q <= 1'b0;
       rsp_flit_q  <= '0;
     end else begin
-      rsp_valid_q <= rsp_valid_i && link_up_i;
+      rsp_valid_q <= rsp_valid_i;
       if (rsp_valid_i) begin
         rsp_flit_q <= rsp_flit_i;
       end

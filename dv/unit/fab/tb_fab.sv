@@ -887,6 +887,56 @@ module tb_fab;
     if (count_faults(5, FC_LINK_LOST, since) != 0) fail("link lost on a withdrawn request");
   endtask
 
+  // Flits on the pins in the last cycle before the acknowledge falls were sent on the live link, so
+  // a write-ack and a DAT in beat reach the engines. A snoop is dropped, because its answer would
+  // go out on the next link.
+  task automatic test_last_cycle_before_loss();
+    ckb_flit_t flit;
+    ckb_flit_t snoop;
+    ckb_dat_hdr_t hdr;
+    int got_rsp;
+    int got_dati;
+    int got_snp;
+    got_rsp = 0;
+    got_dati = 0;
+    got_snp = 0;
+    flit = make_flit(OP_WR_ACK, 33, 40'h0);
+    snoop = make_flit(OP_SNP_INV, 2, 40'h200);
+    hdr = '{rsvd: 6'd0, err: 1'b0, beat: 1'b1, txn: 8'd5};
+    snp_ready = 1'b1;
+    step(10);
+    fab_rsp_valid = 1'b1;
+    fab_rsp_flit = flit;
+    fab_rsp_par = gen_par(flit);
+    fab_snp_valid = 1'b1;
+    fab_snp_flit = snoop;
+    fab_snp_par = gen_par(snoop);
+    fab_dati_valid = 1'b1;
+    fab_dati_hdr = hdr;
+    fab_dati_hpar = {odd_par8(hdr[15:8]), odd_par8(hdr[7:0])};
+    fab_dati_data = {8{32'h89AB_CDEF}};
+    fab_dati_dpar = gen_par({8{32'h89AB_CDEF}});
+    step();
+    fab_rsp_valid = 1'b0;
+    fab_snp_valid = 1'b0;
+    fab_dati_valid = 1'b0;
+    fab_link_ack = 1'b0;
+    for (int i = 0; i < 6; i++) begin
+      #0.1;
+      if (rsp_valid && (rsp_flit == flit)) got_rsp++;
+      if (dati_valid && (dati_hdr == hdr)) got_dati++;
+      if (snp_valid) got_snp++;
+      step();
+    end
+    if (got_rsp != 1) fail($sformatf("write-ack of the last cycle presented %0d times", got_rsp));
+    if (got_dati != 1) fail($sformatf("DAT in beat of the last cycle presented %0d times", got_dati));
+    if (got_snp != 0) fail("snoop of the last cycle presented after the link fell");
+    step(6);
+    if (!fab_link_req) fail("request not raised again after the last-cycle flits");
+    fab_link_ack = 1'b1;
+    step(40);
+    if (!link_up) fail("link did not return after the last-cycle flits");
+  endtask
 
   // RANDOM TRAFFIC
   // A fabric model that returns random credits and sends inbound flits only on credits it holds,
@@ -1218,6 +1268,7 @@ module tb_fab;
     test_protocol();
     test_injection();
     test_link_loss();
+    test_last_cycle_before_loss();
     test_reset_mid_traffic();
     step(5);
     if (cycle < 500) fail($sformatf("only %0d cycles ran", cycle));
