@@ -143,9 +143,28 @@ module ckb_fab_req
   // Engines may withdraw a request while the link is down.
   `CKB_ASSERT_HANDSHAKE(a_wr_acq_hs, wr_acq_valid_i, wr_acq_ready_o, wr_acq_flit_i, clk_i,
                         (rst_ni && link_ok_i))
-  `CKB_ASSERT_HANDSHAKE(a_rd_acq_hs, rd_acq_valid_i, rd_acq_ready_o, rd_acq_flit_i, clk_i,
-                        (rst_ni && link_ok_i))
   `CKB_ASSERT_HANDSHAKE(a_rel_hs, rel_valid_i, rel_ready_o, rel_flit_i, clk_i,
                         (rst_ni && link_ok_i))
+
+`ifndef SYNTHESIS
+  // A forced end drops the read engine's whole queue, so a waiting read-once may be withdrawn. It
+  // is then the last one offered until the link goes down, and one still offered keeps its flit.
+  logic rd_wait_q;
+  logic rd_dropped_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_wait_q    <= 1'b0;
+      rd_dropped_q <= 1'b0;
+    end else begin
+      rd_wait_q    <= link_ok_i && rd_acq_valid_i && !rd_acq_ready_o;
+      rd_dropped_q <= link_ok_i && (rd_dropped_q || (rd_wait_q && !rd_acq_valid_i));
+    end
+  end
+
+  `CKB_ASSERT(a_rd_acq_stable, (rd_wait_q && rd_acq_valid_i) |-> $stable(rd_acq_flit_i), clk_i,
+              (rst_ni && link_ok_i))
+  `CKB_ASSERT(a_rd_acq_dropped, rd_dropped_q |-> !rd_acq_valid_i, clk_i, (rst_ni && link_ok_i))
+`endif
 
 endmodule

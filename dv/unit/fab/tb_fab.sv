@@ -938,6 +938,25 @@ module tb_fab;
     if (!link_up) fail("link did not return after the last-cycle flits");
   endtask
 
+  // A forced end drops the read engine's queue, so a read-once that waits for an acquire credit
+  // is withdrawn while the link is up. The port sends nothing for it, and the engine offers no
+  // other read-once until the link goes down.
+  task automatic test_read_once_withdrawn();
+    int prior;
+    if (dut.acq_crd != 0) fail("acquire credits left before the withdrawn read-once");
+    prior = req_log.size();
+    rd_acq_valid = 1'b1;
+    rd_acq_flit = make_flit(OP_RD_ONCE, 9, 40'h12_3400_0040);
+    rd_acq_apar = odd_par_addr(rd_acq_flit.addr);
+    step(4);
+    if (!link_up) fail("link down while the read-once waits");
+    rd_acq_valid = 1'b0;
+    step(4);
+    give_credits(1, 0, 0, 0);
+    step(6);
+    if (req_log.size() != prior) fail("withdrawn read-once sent");
+  endtask
+
   // RANDOM TRAFFIC
   // A fabric model that returns random credits and sends inbound flits only on credits it holds,
   // and engine models that keep the handshake rules. Pool counts and class order come from a
@@ -1269,6 +1288,7 @@ module tb_fab;
     test_injection();
     test_link_loss();
     test_last_cycle_before_loss();
+    test_read_once_withdrawn();
     test_reset_mid_traffic();
     step(5);
     if (cycle < 500) fail($sformatf("only %0d cycles ran", cycle));
