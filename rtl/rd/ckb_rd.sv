@@ -40,6 +40,7 @@ module ckb_rd
     input  logic                flush_force_i,
     output logic                flush_done_o,
     output logic [NumPorts-1:0] port_idle_o,
+    input  logic                link_up_i,
 
     // SAFETY
     input  logic             tick_i,
@@ -75,16 +76,27 @@ module ckb_rd
   } issue_t;
 
   // CONTROL INPUTS
+  // A lost link ends the trackers as a forced end does, and holds until reset. The home drops the
+  // bridge's requests under H8, so a read-once still queued at the loss, or of a piece taken before
+  // the flush starts, must never go out on the next link.
   logic flush_q;
-  logic force_q;
+  logic force_q;  // forced end or lost link
+  logic link_up_q;
+  logic lost_q, lost_d;
+
+  assign lost_d = lost_q || (link_up_q && !link_up_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flush_q <= 1'b0;
-      force_q <= 1'b0;
+      flush_q   <= 1'b0;
+      force_q   <= 1'b0;
+      link_up_q <= 1'b0;
+      lost_q    <= 1'b0;
     end else begin
-      flush_q <= flush_i;
-      force_q <= flush_force_i;
+      flush_q   <= flush_i;
+      force_q   <= flush_force_i || lost_d;
+      link_up_q <= link_up_i;
+      lost_q    <= lost_d;
     end
   end
 

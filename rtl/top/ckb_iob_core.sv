@@ -541,6 +541,7 @@ module ckb_iob_core
       .flush_force_i  (flush_force),
       .flush_done_o   (rd_flush_done),
       .port_idle_o    (rd_port_idle),
+      .link_up_i      (link_up),
       .tick_i         (tick),
       .timeout_limit_i(glb_cfg.timeout_limit),
       .fault_o        (rd_fault),

@@ -76,6 +76,7 @@ module tb_rd_env
   logic                         flush;
   logic                         flush_force;
   logic                         flush_done;
+  logic                         link_up;
   logic         [ NumPorts-1:0] port_idle;
   logic                         tick;
   logic         [          7:0] timeout_limit;
@@ -112,6 +113,7 @@ module tb_rd_env
       .flush_i        (flush),
       .flush_force_i  (flush_force),
       .flush_done_o   (flush_done),
+      .link_up_i      (link_up),
       .port_idle_o    (port_idle),
       .tick_i         (tick),
       .timeout_limit_i(timeout_limit),
@@ -927,6 +929,45 @@ module tb_rd_env
     check_count("read-onces after the flush", acq_count - sent, 1);
   endtask
 
+  // A lost link ends the trackers at once. Read-onces still queued, and pieces taken after the
+  // loss, never reach the fabric, also once the link is back, and the flush is done while the link
+  // is down. Every line is held, so each piece expects zero data with SLVERR.
+  task automatic link_loss_phase();
+    int unsigned sent;
+    acq_budget = 2;
+    sent = acq_count;
+    for (int unsigned i = 0; i < 5; i++) begin
+      make_piece(rand_range(0, NumPorts - 1), rand_range(0, IdsPerPort - 1), 1'b1, 1'b1, 1'b0,
+                 AXI_RESP_OKAY, SHAPE_LINE, 1'b1);
+    end
+    while (pieces.size() != 0) @(posedge clk);
+    repeat (20) @(posedge clk);
+    check_count("read-onces before the loss", acq_count - sent, 2);
+    sent = acq_count;
+    link_up <= 1'b0;
+    for (int unsigned i = 0; i < 3; i++) begin
+      make_piece(rand_range(0, NumPorts - 1), rand_range(0, IdsPerPort - 1), 1'b1, 1'b1, 1'b0,
+                 AXI_RESP_OKAY, SHAPE_LINE, 1'b1);
+    end
+    repeat (4) @(posedge clk);
+    flush = 1'b1;
+    repeat (14) @(posedge clk);
+    if (!flush_done) begin
+      $error("flush not done while the link is down");
+      errors++;
+    end
+    link_up <= 1'b1;
+    acq_budget = -1;
+    repeat (40) @(posedge clk);
+    check_count("read-onces after the loss", acq_count - sent, 0);
+    // the flush limit, which ends them in any case
+    flush_force <= 1'b1;
+    repeat (10) @(posedge clk);
+    drain("pieces of a lost link");
+    flush_force <= 1'b0;
+    flush = 1'b0;
+  endtask
+
   // SEQUENCE
   initial begin
     done_o = 1'b0;
@@ -937,6 +978,7 @@ module tb_rd_env
     dati_perr = 1'b0;
     flush = 1'b0;
     flush_force = 1'b0;
+    link_up = 1'b1;
     timeout_limit = 8'd255;
     inj = '0;
 
@@ -970,6 +1012,7 @@ module tb_rd_env
     resume_mark_phase();
     capacity_phase();
     reset_phase();
+    link_loss_phase();
 
     $display("tb_rd: %0d ports: %0d beats, %0d errors", NumPorts, total_beats, errors);
     done_o = 1'b1;
