@@ -38,10 +38,15 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $input_ports
 set_load 3.9 [all_outputs]
 
 # RESET
-# The reset port is asynchronous to clk_i and drives only the reset
-# synchronizer, which releases the rest of the block two edges later, so
-# nothing is timed from it.
-set_false_path -from [get_ports rst_ni]
+# The reset port is asynchronous to clk_i. Apart from the output gates below,
+# every path from it ends at a register, through the reset synchronizer, which
+# asserts at once and releases two edges later, so none of these is timed.
+set_false_path -from [get_ports rst_ni] -to [all_registers]
+
+# The reset port also gates every ready, valid, credit and link handshake
+# output directly, so that they are low while it is low. These arcs are timed
+# as port-to-port paths within the port budgets, like any other path from an
+# input to an output.
 
 # The asynchronous reset tree behind the synchronizer is a false path before
 # placement, because it is unbuffered until layout builds it and its timing

@@ -1,4 +1,5 @@
 # Placement has buffered the reset tree by now, so drop the false path that
 # kept it out of timing and let clock tree synthesis and the repairs after it
-# see recovery and removal. The false path from the reset port stays.
+# see recovery and removal. The false path from the reset port to the
+# registers stays, and its arcs to the outputs stay timed.
 unset_path_exceptions -to [all_registers -async_pins]
