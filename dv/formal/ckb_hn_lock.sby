@@ -2,6 +2,7 @@
 lock_answer plain bounded
 lock_progress plain bounded
 lock_live plain bounded
+lock_kept plain bounded
 lock_mutex polite bounded
 lock_down plain bounded
 lock_reach plain
@@ -12,6 +13,7 @@ bounded: mode bmc
 lock_answer: depth 10
 lock_progress: depth 12
 lock_live: depth 14
+lock_kept: depth 13
 lock_mutex: depth 10
 lock_down: depth 10
 lock_reach: mode cover
@@ -41,6 +43,7 @@ opt_clean
 lock_answer: select -set keep c:*p_answer_known c:*p_answer_order c:*p_model_room
 lock_progress: select -set keep c:*p_answer_bound c:*p_hand_on_bound
 lock_live: select -set keep c:*p_take_bound c:*p_done_bound
+lock_kept: select -set keep c:*p_kept_stop
 lock_mutex: select -set keep c:*p_mutex
 lock_down: select -set keep c:*p_done_up c:*p_answer_none_down c:*p_answer_hold c:*p_fault_*
 lock_reach: select -set keep t:$cover

@@ -161,6 +161,10 @@ module ckb_hn_lock_formal
   cover property (@(posedge clk_i)
       rst_ni && rsp_valid_o[1] && rsp_ready_i[1] && !down_i[1] &&
       u_lock.u_props.g_answer[1].head_loose);
+  c_offer_while_kept :
+  cover property (@(posedge clk_i)
+      rst_ni && msg_valid_i && !down_i[1] &&
+      (u_lock.u_props.exp_count_q[1] > u_lock.u_props.AnswerDepth));
   c_back_up :
   cover property (@(posedge clk_i)
       rst_ni && was_down_q && !down_i[0] && rsp_valid_o[0] && rsp_ready_i[0] && !rsp_o[0].err);

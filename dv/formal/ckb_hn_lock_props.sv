@@ -6,9 +6,10 @@ module ckb_hn_lock_props
     parameter int unsigned NumAgents = 4,
     parameter int unsigned AnswerBound = 2,  // ready cycles, ordered answer
     parameter int unsigned HandOnBound = LocksPerAgent + 3,  // ready cycles, link-down hand-on
-    parameter int unsigned DoneBound = LocksPerAgent + 4,  // ready cycles of every agent
+    parameter int unsigned DoneBound = LocksPerAgent + 4,  // cycles
     parameter int unsigned TakeBound = 4,  // ready cycles of every agent
     parameter int unsigned FaultBound = 2,  // cycles
+    parameter int unsigned AnswerDepth = 4,  // lock-grants each answer queue holds
     localparam int unsigned NumNodes = NumAgents * LocksPerAgent,
     localparam int unsigned ExpDepth = NumNodes + 4,
     localparam int unsigned ExpCountW = $clog2(ExpDepth + 1),
@@ -511,6 +512,10 @@ module ckb_hn_lock_props
     `CKB_PROP(p_hand_on_bound, head_loose, wait_q < 8'(HandOnBound))
     `CKB_PROP(p_answer_none_down, quiet_q >= 3'd2, !rsp_valid_i[b])
 
+    // An agent owed more lock-grants than its answer queue holds has one kept in the unit, and no
+    // lock message is taken while it is kept.
+    `CKB_PROP(p_kept_stop, msg_fire && !down_i[b], exp_count_q[b] <= ExpCountW'(AnswerDepth))
+
     // a lock-grant offered stays until taken, unless the agent's link goes down
     logic held_q;
     ckb_hn_rsp_t rsp_q;
@@ -618,7 +623,7 @@ module ckb_hn_lock_props
 
   // LINK-DOWN DONE
   // Done is a register. It is high for an agent whose link was up in the cycle before, and for a
-  // down agent within a bound once every agent takes its lock-grants.
+  // down agent within a bound, whatever the agents do with their lock-grants.
   logic rst_q;
   logic [7:0] done_wait_q[NumAgents];
 
@@ -633,7 +638,7 @@ module ckb_hn_lock_props
       for (int unsigned a = 0; a < NumAgents; a++) begin
         if (!down_i[a] || done_i[a]) begin
           done_wait_q[a] <= '0;
-        end else if ((rsp_ready_i == '1) && (done_wait_q[a] != 8'hFF)) begin
+        end else if (done_wait_q[a] != 8'hFF) begin
           done_wait_q[a] <= done_wait_q[a] + 1'b1;
         end
       end

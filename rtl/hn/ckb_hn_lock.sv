@@ -75,6 +75,7 @@ module ckb_hn_lock
   logic [NumNodes-1:0] node_valid_q, node_valid_d;
   logic [NumNodes-1:0] node_held_q, node_held_d;
   logic [NumNodes-1:0] node_tail_q, node_tail_d;
+  logic [NumNodes-1:0] node_kept_q, node_kept_d;  // holds the lock, lock-grant not yet queued
   logic [    NodeW-1:0] node_next_q [NumNodes];
   logic [    NodeW-1:0] node_next_d [NumNodes];
   logic [LineAddrW-1:0] node_laddr_q[NumNodes];
@@ -137,19 +138,17 @@ module ckb_hn_lock
 
   // LINK-DOWN REMOVAL
   // The nodes of agents whose link is down are removed one per cycle, in cycles without a
-  // message. The next candidate is chosen a cycle ahead, searching upward from the current one.
+  // message, lowest node first. The next candidate is chosen a cycle ahead.
   logic                 rm_valid_q;
   logic [    NodeW-1:0] rm_idx_q;
   logic                 rm_go;
-  logic                 rm_wait;
   logic                 rm_hands;
+  logic                 rm_keeps;
   logic [   AgentW-1:0] rm_heir;  // agent of the node behind the one removed
   logic [NumAgents-1:0] ans_space_q;
   logic [MaxAgents-1:0] space_all;
   logic [ NumNodes-1:0] rm_cand;
-  logic [ NumNodes-1:0] rm_above;
   logic [ NumNodes-1:0] rm_first;
-  logic [ NumNodes-1:0] rm_first_above;
   logic                 rm_found;
   logic [    NodeW-1:0] rm_next_idx;
 
@@ -160,22 +159,18 @@ module ckb_hn_lock
     end
   end
 
-  assign rm_above = rm_cand & (({NumNodes{1'b1}} << rm_idx_q) << 1);
-  assign rm_first_above = rm_above & (~rm_above + 1'b1);
-  assign rm_first = (|rm_above) ? rm_first_above : (rm_cand & (~rm_cand + 1'b1));
+  assign rm_first = rm_cand & (~rm_cand + 1'b1);
   assign rm_found = |rm_cand;
   assign rm_next_idx = node_index(rm_first);
 
-  // A removal waits for room only when it hands the lock to an agent whose link is up, and then
-  // only in that agent's answer queue.
+  // A removal never waits for room. A hand-off to an agent whose answer queue is full keeps its
+  // lock-grant with the new holder instead.
   assign space_all = MaxAgents'(ans_space_q);
   assign rm_heir = AgentW'(node_next_q[rm_idx_q] >> SlotW);
   assign rm_hands = node_held_q[rm_idx_q] && !node_tail_q[rm_idx_q] && !down_all[rm_heir];
-  assign rm_go = rm_valid_q && !msg_valid_q && (!rm_hands || space_all[rm_heir]);
-  assign rm_wait = rm_valid_q && !msg_valid_q && !rm_go;
+  assign rm_go = rm_valid_q && !msg_valid_q;
+  assign rm_keeps = rm_go && node_valid_q[rm_idx_q] && rm_hands && !space_all[rm_heir];
 
-  // A hand-off that waits for room steps aside, so the other removals do not wait behind it. It
-  // stays a candidate and comes round again.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rm_valid_q <= 1'b0;
@@ -183,8 +178,41 @@ module ckb_hn_lock
     end else if (!rm_valid_q || rm_go) begin
       rm_valid_q <= rm_found;
       rm_idx_q   <= rm_next_idx;
-    end else if (rm_wait && rm_found) begin
-      rm_idx_q <= rm_next_idx;
+    end
+  end
+
+  // KEPT LOCK-GRANTS
+  // A kept lock-grant enters its agent's answer queue in a cycle without a decided message or a
+  // removal, once the register of that queue's room allows it, lowest node first. Its agent's
+  // link going down drops it.
+  logic [ NumNodes-1:0] node_space;
+  logic [ NumNodes-1:0] kept_ready;
+  logic [ NumNodes-1:0] kept_pick;
+  logic                 kept_go;
+  logic                 kept_any;
+  logic [   AgentW-1:0] kept_agent;
+  logic [     TxnW-1:0] kept_txn;
+  logic [LineAddrW-1:0] kept_laddr;
+
+  for (genvar n = 0; n < NumNodes; n++) begin : g_node_space
+    assign node_space[n] = ans_space_q[n/LocksPerAgent];
+  end
+
+  assign kept_ready = node_kept_q & node_space & ~node_down;
+  assign kept_pick  = kept_ready & (~kept_ready + 1'b1);
+  assign kept_go    = !msg_valid_q && !rm_valid_q && (|kept_ready);
+  assign kept_any   = |node_kept_q;
+
+  always_comb begin
+    kept_agent = '0;
+    kept_txn   = '0;
+    kept_laddr = '0;
+    for (int unsigned n = 0; n < NumNodes; n++) begin
+      if (kept_pick[n]) begin
+        kept_agent = kept_agent | AgentW'(n / LocksPerAgent);
+        kept_txn   = kept_txn | node_txn_q[n];
+        kept_laddr = kept_laddr | node_laddr_q[n];
+      end
     end
   end
 
@@ -256,6 +284,7 @@ module ckb_hn_lock
     node_valid_d = node_valid_q;
     node_held_d  = node_held_q;
     node_tail_d  = node_tail_q;
+    node_kept_d  = node_kept_q & ~node_down;
     node_next_d  = node_next_q;
     alloc        = 1'b0;
     alloc_idx    = free_idx;
@@ -303,12 +332,20 @@ module ckb_hn_lock
       if (node_held_q[rm_idx_q]) begin
         if (!node_tail_q[rm_idx_q]) begin
           node_held_d[node_next_q[rm_idx_q]] = 1'b1;
-          ans_valid = 1'b1;
+          node_kept_d[node_next_q[rm_idx_q]] = rm_keeps;
+          ans_valid = !rm_keeps;
         end
       end else if (pred_found) begin
         node_next_d[pred_idx] = node_next_q[rm_idx_q];
         node_tail_d[pred_idx] = node_tail_q[rm_idx_q];
       end
+    end else if (kept_go) begin
+      // KEPT LOCK-GRANT
+      node_kept_d = node_kept_d & ~kept_pick;
+      ans_valid = 1'b1;
+      ans_agent = kept_agent;
+      ans.txn = kept_txn;
+      ans.laddr = kept_laddr;
     end
 
     // no answer to an agent whose link is down
@@ -322,6 +359,7 @@ module ckb_hn_lock
       node_valid_q <= '0;
       node_held_q  <= '0;
       node_tail_q  <= '0;
+      node_kept_q  <= '0;
       for (int unsigned n = 0; n < NumNodes; n++) begin
         node_next_q[n] <= '0;
       end
@@ -329,6 +367,7 @@ module ckb_hn_lock
       node_valid_q <= node_valid_d;
       node_held_q  <= node_held_d;
       node_tail_q  <= node_tail_d;
+      node_kept_q  <= node_kept_d;
       node_next_q  <= node_next_d;
     end
   end
@@ -383,17 +422,18 @@ module ckb_hn_lock
   end
 
   // MESSAGE READY
-  // Messages stop while link-down work is left, so removals are not held off by a stream of them.
+  // Messages stop while link-down work is left, so removals are not held off by a stream of them,
+  // and while a lock-grant is kept, so it enters its queue ahead of every later message.
   logic down_work;
 
-  assign down_work = rm_found || (rm_valid_q && !rm_go);
+  assign down_work = rm_found || (rm_valid_q && !rm_go) || rm_keeps;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q     <= 1'b0;
       ans_space_q <= '0;
     end else begin
-      ready_q     <= run_q && (&ans_room) && !down_work;
+      ready_q     <= run_q && (&ans_room) && !down_work && !kept_any;
       ans_space_q <= ans_space;
     end
   end
@@ -420,7 +460,8 @@ module ckb_hn_lock
   assign done_o = done_q;
 
   // EVENTS
-  // A lock outside the window is logged as a range error and counted with the lock errors.
+  // A lock outside the window is logged as a range error and counted with the lock errors. A kept
+  // lock-grant is counted when it is kept.
   logic          grant_event_q;
   logic          err_event_q;
   ckb_hn_fault_t fault_q;
@@ -434,7 +475,7 @@ module ckb_hn_lock
       err_event_q   <= 1'b0;
       fault_q       <= '0;
     end else begin
-      grant_event_q <= ans_valid && !ans.err;
+      grant_event_q <= (ans_valid && !ans.err && !kept_go) || rm_keeps;
       err_event_q <= lock_err || stale;
       fault_q <= '{
           valid: lock_err || stale,
@@ -482,6 +523,9 @@ module ckb_hn_lock
   `CKB_ASSERT(a_rm_alone, !(msg_live && rm_live))
   `CKB_ASSERT(a_rm_no_msg, rm_valid_q |-> !msg_ready_o)
   `CKB_ASSERT(a_rm_answer_room, rm_live && ans_valid |-> space_all[ans_agent])
+  `CKB_ASSERT(a_kept_answer_room, kept_go |-> space_all[ans_agent] && ans_valid)
+  `CKB_ASSERT(a_kept_holds, (node_kept_q & ~(node_valid_q & node_held_q)) == '0)
+  `CKB_ASSERT(a_kept_no_msg, kept_any |-> !msg_ready_o)
   `CKB_ASSERT(a_one_holder, !held_twice)
   `CKB_ASSERT(a_list_links, pred_count_bad == '0)
   `CKB_ASSERT(a_tail_unique, msg_live && !msg_q.unlock && any_node |-> $onehot(live & node_tail_q))
@@ -498,8 +542,8 @@ module ckb_hn_lock
   `CKB_COVER(c_no_node, msg_live && !msg_q.unlock && in_window_q && !waits && !has_free)
   `CKB_COVER(c_remove_holder, rm_live && node_held_q[rm_idx_q] && !node_tail_q[rm_idx_q])
   `CKB_COVER(c_remove_waiter, rm_live && !node_held_q[rm_idx_q])
-  `CKB_COVER(c_handoff_waits_room, rm_wait)
-  `CKB_COVER(c_remove_steps_aside, rm_wait && rm_found)
+  `CKB_COVER(c_grant_kept, rm_keeps)
+  `CKB_COVER(c_kept_dropped, (node_kept_q & node_down) != '0)
   `CKB_COVER(c_remove_beside_full, rm_live && !rm_hands && !(&ans_space_q))
   `CKB_COVER(c_ready_low_for_room, run_q && !down_work && !(&ans_room))
   // verilator lint_on SYNCASYNCNET

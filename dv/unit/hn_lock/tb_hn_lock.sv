@@ -195,7 +195,6 @@ module tb_hn_lock;
   int down_at[NA];  // first cycle of the current link-down
   int down_nodes[NA];  // nodes the agent held when its link went down
   bit done_seen[NA];  // done rose since the link went down
-  logic [NA-1:0] done_bound_off;  // done may wait for another agent to take its answers
   int done_delay_max;
   int done_delay_min;
   bit busy;  // link-down work may be left in the unit
@@ -313,6 +312,7 @@ module tb_hn_lock;
   int view_held[NA][NumLocks];
   logic [TxnW-1:0] next_txn[NA];
   int answered[NA][256];  // 0 none, 1 lock-grant, 2 error answer
+  int answered_at[NA][256];
   int delivered[NA];
   bit latency_check;
   int latency_min;
@@ -371,6 +371,7 @@ module tb_hn_lock;
     expect_q[agent].delete(hit);
     delivered[agent]++;
     answered[agent][r.txn] = r.err ? 2 : 1;
+    answered_at[agent][r.txn] = cyc;
     l = lock_index(r.laddr);
     if (l >= 0) begin
       if (view_pending[agent][l] > 0) view_pending[agent][l]--;
@@ -465,12 +466,38 @@ module tb_hn_lock;
     else if (msg_valid) count("stall_room");
   endfunction
 
+  // The unit's answer queue holds AnsDepth lock-grants, so an agent that is owed more has one kept
+  // in the unit, and no lock message may be taken meanwhile.
+  function automatic void check_kept_stop();
+    for (int a = 0; a < NA; a++) begin
+      if (!down[a] && (expect_q[a].size() > AnsDepth)) begin
+        count("kept");
+        break;
+      end
+    end
+    if (!(msg_valid && msg_ready)) return;
+    for (int a = 0; a < NA; a++) begin
+      if (!down[a] && (expect_q[a].size() > AnsDepth)) begin
+        fail($sformatf(
+             "lock message taken while agent %0d is owed %0d lock-grants", a, expect_q[a].size()));
+        break;
+      end
+    end
+  endfunction
+
   function automatic void take_answers();
     for (int a = 0; a < NA; a++) begin
       if (!rsp_valid[a]) continue;
       if (down[a]) fail($sformatf("answer to agent %0d while its link is down", a));
       else if (rsp_ready[a]) take_answer(a, rsp[a]);
     end
+  endfunction
+
+  // Random links may take a second agent down while the first one's nodes are removed, and the
+  // removals of both then share the cycles.
+  function automatic int done_limit(int agent);
+    if (random_on) return max_down * (LocksPerAgent + DoneSlack) + 1;
+    return down_nodes[agent] + 1 + DoneSlack;
   endfunction
 
   function automatic void check_done(logic [NA-1:0] was_down, bit bound_check);
@@ -501,7 +528,7 @@ module tb_hn_lock;
                  delay,
                  down_nodes[a]
                  ));
-          if (bound_check && !done_bound_off[a] && (delay > down_nodes[a] + 1 + DoneSlack))
+          if (bound_check && (delay > done_limit(a)))
             fail($sformatf(
                  "done of agent %0d took %0d cycles for %0d nodes", a, delay, down_nodes[a]));
         end
@@ -736,6 +763,7 @@ module tb_hn_lock;
         check_events();
         check_ready(was_down);
         take_answers();
+        check_kept_stop();
         check_done(was_down, done_bound_check);
         check_taken_in_removal(was_down);
         apply_downs(was_down);
@@ -1384,6 +1412,7 @@ module tb_hn_lock;
   task automatic test_linkdown_room();
     logic [TxnW-1:0] txn[NA];
     logic [TxnW-1:0] second;
+    logic [TxnW-1:0] later;
     done_bound_check = 1'b1;
     // a waiter goes down while agent 0's answer queue is full, and its removal answers nobody
     txn[2] = send(2, 0, 0);
@@ -1409,7 +1438,8 @@ module tb_hn_lock;
     release_answers(0);
     void'(send(3, 1, 1));
     settle();
-    // a hand-off to agent 0 waits for room in its queue, and a later link-down goes past it
+    // a hand-off to agent 0, whose queue is full, keeps its lock-grant and the link-down ends
+    // at once. A later link-down hands a lock to agent 3 meanwhile.
     txn[1] = send(1, 0, 2);
     wait_answer(1, txn[1], 1);
     txn[0] = send(0, 0, 2);
@@ -1422,25 +1452,21 @@ module tb_hn_lock;
     second = send(3, 0, 4);
     cycles(6);
     hold_answers(0, AnsDepth);
-    done_bound_off[1] = 1'b1;
     link_down(1);
-    cycles(12);
-    if (done[1]) fail("done of agent 1 rose while its lock-grant to agent 0 had no room");
+    link_up(1);
     link_down(2);
     wait_answer(3, second, 1);
     link_up(2);
     cycles(20);
-    if (done[1]) fail("done of agent 1 rose while its lock-grant to agent 0 had no room");
     expect_none(0, txn[0]);
     release_answers(0);
     wait_answer(0, txn[0], 1);
-    link_up(1);
-    done_bound_off[1] = 1'b0;
     void'(send(0, 1, 2));
     void'(send(3, 1, 3));
     void'(send(3, 1, 4));
     settle();
-    // two hand-offs to agent 0 with room for one: the second waits until agent 0 takes an answer
+    // two hand-offs to agent 0 with room for one: the second is kept, and the lock messages of
+    // agents 0 and 2 sent meanwhile wait for it
     txn[1] = send(1, 0, 5);
     second = send(1, 0, 6);
     wait_answer(1, txn[1], 1);
@@ -1449,17 +1475,25 @@ module tb_hn_lock;
     txn[3] = send(0, 0, 6);
     cycles(6);
     hold_answers(0, AnsDepth - 1);
-    done_bound_off[1] = 1'b1;
     link_down(1);
+    link_up(1);
+    txn[2] = send(2, 0, 7);
+    later  = send(0, 0, NumWindowLocks);
     cycles(20);
-    if (done[1]) fail("done of agent 1 rose with a lock-grant to agent 0 not yet queued");
+    expect_none(2, txn[2]);
+    if (expect_q[0].size() != AnsDepth + 1)
+      fail($sformatf("agent 0 owed %0d answers, %0d expected", expect_q[0].size(), AnsDepth + 1));
     release_answers(0);
     wait_answer(0, txn[0], 1);
     wait_answer(0, txn[3], 1);
-    link_up(1);
-    done_bound_off[1] = 1'b0;
+    wait_answer(2, txn[2], 1);
+    wait_answer(0, later, 2);
+    if ((answered_at[0][later] <= answered_at[0][txn[0]]) ||
+        (answered_at[0][later] <= answered_at[0][txn[3]]))
+      fail("a lock of agent 0 sent after a hand-off was answered ahead of its lock-grant");
     void'(send(0, 1, 5));
     void'(send(0, 1, 6));
+    void'(send(2, 1, 7));
     settle();
     done_bound_check = 1'b0;
     $display("hn_lock %s: link-down to done in %0d to %0d cycles", test_name, done_delay_min,
@@ -1469,10 +1503,99 @@ module tb_hn_lock;
     need("done_rise", 5);
   endtask
 
+  task automatic test_linkdown_hold();
+    logic [TxnW-1:0] txn  [NA];
+    logic [TxnW-1:0] later[NA];
+    done_bound_check = 1'b1;
+    // agent 1 waits for agent 0's lock and takes no answers with its answer queue full. Agent 0's
+    // link-down ends within its removals, and no lock message is taken until agent 1 takes
+    // answers again and its lock-grant is queued.
+    txn[0] = send(0, 0, 0);
+    wait_answer(0, txn[0], 1);
+    txn[1] = send(1, 0, 0);
+    cycles(6);
+    hold_answers(1, AnsDepth);
+    link_down(0);
+    cycles(5);
+    link_up(0);
+    later[2] = send(2, 0, 1);
+    later[1] = send(1, 0, NumWindowLocks + 1);
+    later[0] = send(0, 0, 2);
+    cycles(200);
+    expect_none(1, txn[1]);
+    expect_none(2, later[2]);
+    expect_none(0, later[0]);
+    if (msg_ready) fail("msg_ready high while a lock-grant is kept");
+    release_answers(1);
+    wait_answer(1, txn[1], 1);
+    wait_answer(1, later[1], 2);
+    wait_answer(2, later[2], 1);
+    wait_answer(0, later[0], 1);
+    if (answered_at[1][later[1]] <= answered_at[1][txn[1]])
+      fail("a lock of agent 1 sent after the hand-off was answered ahead of its lock-grant");
+    void'(send(1, 1, 0));
+    void'(send(2, 1, 1));
+    void'(send(0, 1, 2));
+    settle();
+    // the kept lock-grant is dropped when agent 1's link goes down, and the lock goes on to
+    // agent 2, which waits behind it
+    txn[0] = send(0, 0, 3);
+    wait_answer(0, txn[0], 1);
+    txn[1] = send(1, 0, 3);
+    txn[2] = send(2, 0, 3);
+    cycles(6);
+    hold_answers(1, AnsDepth);
+    link_down(0);
+    link_up(0);
+    cycles(10);
+    expect_none(2, txn[2]);
+    link_down(1);
+    wait_answer(2, txn[2], 1);
+    held_answers.delete();
+    ready_pct[1] = 100;
+    link_up(1);
+    cycles(20);
+    expect_none(1, txn[1]);
+    void'(send(2, 1, 3));
+    settle();
+    // one link-down hands two locks to agent 1, whose queue is full, and one to agent 3
+    txn[0]   = send(0, 0, 4);
+    later[0] = send(0, 0, 5);
+    txn[2]   = send(0, 0, 6);
+    wait_answer(0, txn[0], 1);
+    wait_answer(0, later[0], 1);
+    wait_answer(0, txn[2], 1);
+    txn[1]   = send(1, 0, 4);
+    later[1] = send(1, 0, 5);
+    txn[3]   = send(3, 0, 6);
+    cycles(6);
+    hold_answers(1, AnsDepth);
+    link_down(0);
+    wait_answer(3, txn[3], 1);
+    link_up(0);
+    cycles(20);
+    expect_none(1, txn[1]);
+    expect_none(1, later[1]);
+    release_answers(1);
+    wait_answer(1, txn[1], 1);
+    wait_answer(1, later[1], 1);
+    void'(send(1, 1, 4));
+    void'(send(1, 1, 5));
+    void'(send(3, 1, 6));
+    settle();
+    done_bound_check = 1'b0;
+    $display("hn_lock %s: link-down to done in %0d to %0d cycles", test_name, done_delay_min,
+             done_delay_max);
+    need("remove_handoff", 5);
+    need("done_rise", 4);
+    need("kept", 100);
+  endtask
+
   task automatic run_random(int run_cycles);
     int stop_at;
     random_on = 1'b1;
     random_stop = 1'b0;
+    done_bound_check = 1'b1;
     next_ready_change = 0;
     stop_at = cyc + run_cycles;
     while (cyc < stop_at) @(negedge clk);
@@ -1490,6 +1613,7 @@ module tb_hn_lock;
       end
       if (!left) break;
     end
+    done_bound_check = 1'b0;
     random_on = 1'b0;
     settle();
     for (int l = 0; l < NumLocks; l++) begin
@@ -1557,7 +1681,6 @@ module tb_hn_lock;
     last_down = '0;
     reset_want = 1'b1;
     done_bound_check = 1'b0;
-    done_bound_off = '0;
     latency_check = 1'b0;
     latency_min = 1000;
     latency_max = 0;
@@ -1572,7 +1695,10 @@ module tb_hn_lock;
       next_txn[a]  = TxnW'(40 * a);
       delivered[a] = 0;
       up_after[a]  = 0;
-      for (int t = 0; t < 256; t++) answered[a][t] = 0;
+      for (int t = 0; t < 256; t++) begin
+        answered[a][t] = 0;
+        answered_at[a][t] = 0;
+      end
     end
     clear_model();
     settings();
@@ -1592,6 +1718,7 @@ module tb_hn_lock;
       "backpressure": test_backpressure();
       "linkdown": test_linkdown();
       "linkdown_room": test_linkdown_room();
+      "linkdown_hold": test_linkdown_hold();
       "random_a", "random_b": run_random(20000);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
