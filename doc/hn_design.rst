@@ -306,10 +306,12 @@ A message is compared with every node in the cycle it is taken and decided in th
 answer is offered to the agent's port from the answer queue (four entries) one cycle later. A new message is
 taken only while every answer queue has room for it, so a decided answer is never dropped.
 
-Under link-down, the removals of the agent's nodes take the place of messages, one node per cycle. A
-removal waits only when it hands the lock to an agent whose link is up, until a register of that
-agent's answer queue shows room. A waiting hand-off steps aside for the next candidate, found by a
-search upward from it, and is tried again when the search comes round. The unit's done output for
+Under link-down, the removals of the agent's nodes take the place of messages, one node per cycle,
+lowest node first, and a removal never waits. A hand-off to an agent whose link is up goes to that
+agent's answer queue when a register of the queue shows room, and otherwise sets a kept flag on the
+new holder's node. A kept lock-grant is written to its queue, lowest node first, in a cycle without a
+decided message or a removal once that register shows room, and no message is taken while any flag
+is set. An agent's link-down clears the flags of its nodes. The unit's done output for
 each agent is a register. It is low while reset is held, and from the first clock edge after reset
 it is high for every agent whose link is up, and for a down agent once that agent holds no node and
 none of its nodes is being removed.

@@ -76,14 +76,19 @@ Link-down and reset
 When agent *a*'s link goes down, its lock messages not yet taken are discarded with its other flits
 and its unsent lock-grants are dropped. The unit then removes *a*'s nodes one per cycle:
 
-- A lock that *a* holds is handed to the next node in its queue. That node's agent gets its
-  lock-grant unless its own link is down.
+- A lock that *a* holds is handed to the next node in its queue, which holds it at once. That
+  node's agent gets its lock-grant unless its own link is down.
 - A waiting node of *a* leaves its queue without an answer.
 
-No lock message of any agent is taken while these removals run. Only a hand-off that answers waits,
-until its lock-grant has room in the new holder's answer queue, and the other removals go on
-meanwhile. The locks that one link-down hands on to one agent may reach it in any order. The unit
-reports the agent's link-down work finished once *a* holds no node, and *a* gets no answer while its
-link stays down.
+No lock message of any agent is taken while these removals run. A hand-off never waits. If the new
+holder's answer queue has no room, its lock-grant is kept with the node and enters that queue as soon
+as there is room, ahead of any lock message taken later. No lock message of any agent is taken while
+such a grant is kept, and a kept lock-grant is dropped if its agent's link goes down, as unsent
+lock-grants are. The lock-grants that link-downs hand on to one agent may reach it in any order
+among themselves.
+
+The unit reports the agent's link-down work finished once *a* holds no node. This takes only the
+cycles of the removals, whatever the other agents do with their credits, and *a* gets no answer
+while its link stays down.
 
 A reset of the home frees all nodes, and all locks are free after it.

@@ -323,7 +323,7 @@ Its register header is `sw/include/ckb_hn_regs.h`. The ID register reads magic 0
 | Mutants (deliberate test bugs) of the home node's eight units, 30 rows | 30 faults, at most 2 waived | 28 killed, 2 waived | `make mutants` |
 | Lines / branches reached, home node RTL, 11 points excluded | 90% / 90% | 99.4% / 98.6% | `make coverage` |
 | RTL cover properties of the home node hit | all, or listed | 103 of 110, the others listed | `make coverage` |
-| Lock unit properties at two agents / scheduler properties at three agents | all proved | 14 of 14, bounded at 10 to 14 cycles / 15 of 15: 13 unbounded, 2 bounded at 16 cycles | `make formal` |
+| Lock unit properties at two agents / scheduler properties at three agents | all proved | 15 of 15, bounded at 10 to 14 cycles / 15 of 15: 13 unbounded, 2 bounded at 16 cycles | `make formal` |
 | Message model / cycle model, states explored | no error, no deadlock | 2,077,993 / 6,203,764 | `make model` |
 
 ### Known issues
@@ -355,9 +355,6 @@ Its register header is `sw/include/ckb_hn_regs.h`. The ID register reads magic 0
   cycle are left to simulation, and the lock unit drops without answer a message whose agent's link
   falls in the cycle after it was taken, which the interface specification allows but the lock
   section does not state.
-- A lock handed on at a link-down to an agent that never takes its RSP flits keeps the down agent's
-  link-down work open, because a lock-grant is never dropped, so that link-down has no bound of its
-  own.
 - At reset one agent may hold every request tracker and every write entry. The independence of the
   agents' credits holds only once `TRK_CAP` and `WR_CAP` share them out, and a cap of 0 also stops
   the agent's releases behind its write-lines. A request of another agent for the same line waits
