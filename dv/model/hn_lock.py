@@ -7,6 +7,7 @@ LOCKS_PER_AGENT = 4
 PAGE_SHIFT = 12
 PAGE_MASK = 0x0FFF_FFFF
 STATE_LIMIT = 2048
+TRAIL = 128  # lock events kept, more than the lock messages the home can hold before the unit takes them
 
 # One hypothesis about the lock unit. queues: sorted tuple of (line, nodes), a node being (agent, txn)
 # and the first node the holder. due: lock-grants decided and not yet seen, as (agent, txn, line, err).
@@ -44,6 +45,7 @@ class LockModel:
         self.refused = 0  # lock-grants with err seen
         self.history = []
         self.broken = False
+        self.trail = []  # (states before, agents down before, event) since the last link event or window change
 
     def error(self, cycle, text):
         self.errors.append(f"cycle {cycle}: lock unit: {text}")
@@ -111,19 +113,30 @@ class LockModel:
         if not self.batch:
             self.batch_cycle = None
             return
-        after = set()
-        for state in self.states:
-            for order in self._orders(self.batch):
-                current = state
-                for message in order:
-                    current = self._take(current, message)
-                after.add(current)
+        batch = tuple(self.batch)
+        self._remember(("batch", batch))
+        after = self._take_batch(self.states, batch)
         if len(after) > STATE_LIMIT:
             self.error(self.batch_cycle, f"more than {STATE_LIMIT} hypotheses; the lock unit is no longer checked")
             self.broken = True
         self.states = after
         self.batch = []
         self.batch_cycle = None
+
+    def _take_batch(self, states, batch):
+        after = set()
+        for state in states:
+            for order in self._orders(batch):
+                current = state
+                for message in order:
+                    current = self._take(current, message)
+                after.add(current)
+        return after
+
+    def _remember(self, event):
+        self.trail.append((self.states, frozenset(self.down), event))
+        if len(self.trail) > TRAIL:
+            del self.trail[0]
 
     @staticmethod
     def _orders(batch):
@@ -156,7 +169,8 @@ class LockModel:
         if self.broken:
             return
         key = (agent, msg.txn, msg.line, msg.err)
-        after = {state._replace(due=state.due - {key}) for state in self.states if key in state.due}
+        self._remember(("grant", key))
+        after = self._seen(self.states, key)
         if not after:
             kind = "lock-grant with err" if msg.err else "lock-grant"
             self.error(cycle, f"{kind} to agent {agent} txn={msg.txn} lock {msg.line:#x} is due in no order of "
@@ -166,32 +180,61 @@ class LockModel:
             return
         self.states = after
 
+    @staticmethod
+    def _seen(states, key):
+        return {state._replace(due=state.due - {key}) for state in states if key in state.due}
+
     def link_down(self, cycle, agent):
         """The agent's nodes leave their queues; a lock it holds goes to the next node."""
         self._flush()
         self._note(cycle, f"link of agent {agent} down")
-        self.down.add(agent)
         for line in [line for line, who in self.holder.items() if who == agent]:
             del self.holder[line]
         after = set()
-        for state in self.states:
-            state = state._replace(due=frozenset(item for item in state.due if item[0] != agent))
-            for line, nodes in state.queues:
-                if not any(node[0] == agent for node in nodes):
-                    continue
-                kept = tuple(node for node in nodes if node[0] != agent)
-                if nodes[0][0] == agent:
-                    state = self._hand_on(state, line, kept)
+        down = set(self.down)
+        # Placed ahead of the last messages, which then find the removals done, or after all of them
+        for start in range(len(self.trail) + 1):
+            if start < len(self.trail):
+                states, self.down, _ = self.trail[start]
+                self.down = set(self.down)
+            else:
+                states, self.down = self.states, set(down)
+            self.down.add(agent)
+            states = {self._remove(state, agent) for state in states}
+            for _, _, event in self.trail[start:]:
+                kind, what = event
+                if kind == "batch":
+                    states = self._take_batch(states, tuple(m for m in what if m[0] != agent))
                 else:
-                    state = self._with_queue(state, line, kept)
-            after.add(state)
+                    states = self._seen(states, what)
+            after |= states
+        self.down = down | {agent}
+        self.trail = []
+        if not self.broken and len(after) > STATE_LIMIT:
+            self.error(cycle, f"more than {STATE_LIMIT} hypotheses; the lock unit is no longer checked")
+            self.broken = True
         self.states = after
 
+    def _remove(self, state, agent):
+        state = state._replace(due=frozenset(item for item in state.due if item[0] != agent))
+        for line, nodes in state.queues:
+            if not any(node[0] == agent for node in nodes):
+                continue
+            kept = tuple(node for node in nodes if node[0] != agent)
+            if nodes[0][0] == agent:
+                state = self._hand_on(state, line, kept)
+            else:
+                state = self._with_queue(state, line, kept)
+        return state
+
     def link_up(self, agent):
+        self._flush()
         self.down.discard(agent)
+        self.trail = []
 
     def set_window(self, base, limit):
         self._flush()
+        self.trail = []
         self.window = (base & PAGE_MASK, limit & PAGE_MASK)
 
     # QUERIES

@@ -149,3 +149,44 @@ def test_link_down_of_holder_and_waiter():
     m.link_down(8, 0)
     m.final(30)
     assert m.errors, "the waiter's hand-off after the holder's link-down must be due"
+
+
+def test_message_waiting_at_link_down_is_decided_after_it():
+    # Agent 1's second lock arrives while it waits, but is taken after the holder's link-down hands it the lock.
+    m = model()
+    lock(m, 1, 0, 5)
+    grant(m, 2, 0, 5)
+    lock(m, 3, 1, 6)
+    lock(m, 4, 1, 7)
+    m.link_down(8, 0)
+    grant(m, 12, 1, 6)
+    unlock(m, 20, 1)
+    grant(m, 22, 1, 7)
+    unlock(m, 30, 1)
+    m.final(40)
+    assert not m.errors, m.errors
+
+
+def test_message_taken_before_link_down_keeps_its_error():
+    m = model()
+    lock(m, 1, 0, 5)
+    grant(m, 2, 0, 5)
+    lock(m, 3, 1, 6)
+    lock(m, 4, 1, 7)
+    grant(m, 6, 1, 7, err=True)
+    m.link_down(8, 0)
+    grant(m, 12, 1, 6)
+    unlock(m, 20, 1)
+    m.final(40)
+    assert not m.errors, m.errors
+
+
+def test_grant_to_a_node_removed_at_link_down_is_caught():
+    m = model()
+    lock(m, 1, 0, 5)
+    grant(m, 2, 0, 5)
+    lock(m, 3, 1, 6)
+    m.link_down(8, 1)
+    unlock(m, 10, 0)
+    grant(m, 12, 1, 6)
+    assert m.errors
