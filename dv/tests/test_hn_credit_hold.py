@@ -188,6 +188,45 @@ async def answer_alone(dut, seed, pool):
     await env.finish()
 
 
+# NO TIMEOUT
+async def timeout_off(dut, seed, pool):
+    """With SNP_TIMEOUT 0 a later request of the line waits behind the held answer until the credits return."""
+    first_op, later_op = FORMS[pool]
+    env = await bring_up(dut, seed)
+    await env.set_reg("SNP_TIMEOUT", 0)
+    lines = LinePool(0x580_0000)
+    holder, later = env.cpu(HOLDER), env.cpu(LATER)
+    await spend_credits(env, HOLDER, pool, lines)
+    await env.clear_faults()
+    lost = [len(downs) for downs in env.core.downs]
+    line = lines.take()[0]
+    start = len(env.core.flit_log)
+    assert holder.request(first_op, line, new_data=bytes([0x3C]) * LINE_BYTES if first_op == OP_GET_OWN else None)
+    first_sent = await flit_out(env, HOLDER, first_op, line, start)
+    await env.cycles(100)
+    count = len(later.completed)
+    assert later.request(later_op, line)
+    later_sent = await flit_out(env, LATER, later_op, line, start)
+    await env.wait_for(lambda: env.cycle >= later_sent + ALONE_WAIT, ALONE_WAIT + 1, "the wait")
+    codes = env.faults.codes(first_sent)
+    assert not codes, f"fault codes {codes} with SNP_TIMEOUT 0"
+    dropped = [len(d) - n for d, n in zip(env.core.downs, lost)]
+    assert dropped == [0, 0, 0, 0], f"links lost {dropped} with SNP_TIMEOUT 0"
+    assert line in holder.outstanding and line in later.outstanding, \
+        f"an answer left while agent {HOLDER} held its {pool} credits and the later request waited behind it"
+
+    returned = env.cycle
+    give_back(env.core, HOLDER, pool)
+    await completed(env, later, later_op, line, count, limit=RETURN_LIMIT + FINISH_LIMIT)
+    first_done = answered(env, HOLDER, first_op, line, start)
+    later_done = answered(env, LATER, later_op, line, start)
+    dut._log.info("SNP_TIMEOUT 0: agent %d answered at %d and agent %d at %d after the credits came back at %d",
+                  HOLDER, first_done, LATER, later_done, returned)
+    assert first_done is not None and first_done <= later_done, \
+        f"agent {LATER} answered at {later_done}, before agent {HOLDER}'s earlier request of the line ({first_done})"
+    await env.finish()
+
+
 # TESTS
 @cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
 async def grant_held_with_later_read(dut):
@@ -211,3 +250,15 @@ async def grant_held_alone(dut):
 async def data_held_alone(dut):
     """Read-unique data held by DAT out credits with no later request of its line waits and leaves."""
     await answer_alone(dut, 404, "dato")
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def grant_held_timeout_off(dut):
+    """SNP_TIMEOUT 0: a read-once behind a grant held by RSP credits waits until the credits return."""
+    await timeout_off(dut, 405, "rsp")
+
+
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def data_held_timeout_off(dut):
+    """SNP_TIMEOUT 0: a read-shared behind read-unique data held by DAT out credits waits until they return."""
+    await timeout_off(dut, 406, "dato")
