@@ -19,6 +19,7 @@ DATI_HPAR_BIT = 256 + 32 + 16  # first header parity bit of a DAT in beat, after
 CALM = {"credit_stall": 0.0, "send_stall": 0.0, "mem_ready_stall": 0.0, "mem_valid_stall": 0.0, "interleave": 0.0}
 CLEAR_OFFSETS = range(-3, 3)  # access phase of the clear against the fault's event cycle
 STREAM_DEPTH = 8  # read-onces each agent keeps outstanding
+ASSERTION_LINE = re.compile(r"^ERROR: |%Error: .*Assertion")  # the two simulators' messages
 WR_CAP_CYCLES = 30000  # about 130 cap writes at the report's intervals
 
 
@@ -200,7 +201,7 @@ def assertion_errors():
     if not path.exists():
         return []
     text = path.read_text(errors="replace")
-    return [line for line in text.splitlines() if re.match(r"^(ERROR|%Error)\b", line)]
+    return [line for line in text.splitlines() if ASSERTION_LINE.search(line)]
 
 
 def read_stream(env, agents, lines):
