@@ -262,7 +262,7 @@ module ckb_regs
   logic flush_d, flush_q;
   logic resume_d, resume_q;
   logic inj_arm_d, inj_arm_q;
-  logic [NumFaultCodes-1:0] fault_clr_d, fault_clr_q;
+  logic [NumFaultCodes-1:0] fault_clr_d;
   logic [NumDom-1:0] dom_fail_clr_d, dom_fail_clr_q;
   logic pready_q;
   logic pslverr_d, pslverr_q;
@@ -445,7 +445,6 @@ module ckb_regs
       flush_q <= 1'b0;
       resume_q <= 1'b0;
       inj_arm_q <= 1'b0;
-      fault_clr_q <= '0;
       dom_fail_clr_q <= '0;
       pready_q <= 1'b0;
       pslverr_q <= 1'b0;
@@ -467,7 +466,6 @@ module ckb_regs
       flush_q <= flush_d;
       resume_q <= resume_d;
       inj_arm_q <= inj_arm_d;
-      fault_clr_q <= fault_clr_d;
       dom_fail_clr_q <= dom_fail_clr_d;
       pready_q <= 1'b1;
       pslverr_q <= pslverr_d;
@@ -493,7 +491,9 @@ module ckb_regs
   assign flush_o = flush_q;
   assign resume_o = resume_q;
   assign dom_fail_clr_o = dom_fail_clr_q;
-  assign fault_clr_o = fault_clr_q;
+  // The clear is passed on in its access phase, so the safety unit applies it at the edge that
+  // ends the phase, together with any fault of that cycle.
+  assign fault_clr_o = fault_clr_d;
   assign fault_promote_o = promote_q;
   assign fault_irq_en_o = irq_en_q;
   assign inj_arm_o = inj_arm_q;

@@ -248,9 +248,8 @@ module ckb_safety
     end
   end
 
-  // A clear shows at once for the same reason as the arm request.
-  assign status_o      = kept;
-  assign first_o       = (kept != '0) ? first_q : '0;
+  assign status_o      = status_q;
+  assign first_o       = first_q;
   assign fatal_o       = fatal_q;
   assign forced_end_o  = forced_end_q;
   assign fault_irq_o   = irq_q;

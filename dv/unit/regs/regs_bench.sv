@@ -204,6 +204,7 @@ module regs_bench
   int fault_clr_pulses;
   int dom_clr_pulses;
   logic [31:0] fault_clr_seen;
+  logic [31:0] fault_clr_in_access;
   logic [NumDom-1:0] dom_clr_seen;
   ckb_inj_point_e inj_point_seen;
   logic [8:0] inj_bit_seen;
@@ -221,6 +222,10 @@ module regs_bench
       fault_clr_pulses++;
       fault_clr_seen = fault_clr;
     end
+    // A write takes effect at the edge that ends its access phase
+    if (psel && penable && pready && pwrite && (paddr == 12'h020)) begin
+      fault_clr_in_access = fault_clr;
+    end
     if (dom_fail_clr != '0) begin
       dom_clr_pulses++;
       dom_clr_seen = dom_fail_clr;
@@ -235,6 +240,7 @@ module regs_bench
     fault_clr_pulses = 0;
     dom_clr_pulses = 0;
     fault_clr_seen = '0;
+    fault_clr_in_access = '0;
     dom_clr_seen = '0;
   endfunction
 
@@ -404,6 +410,8 @@ module regs_bench
     repeat (2) @(posedge clk_i);
     expect_true(fault_clr_pulses == 1, "FAULT_STATUS write gives one clear pulse");
     expect_true(fault_clr_seen == 32'h0000_0F01, "FAULT_STATUS clear honours strobes");
+    expect_true(fault_clr_in_access == 32'h0000_0F01,
+                "FAULT_STATUS clear reaches the safety unit at the end of its access phase");
     fault_status = '0;
     fault_first  = '0;
 

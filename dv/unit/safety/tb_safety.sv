@@ -116,10 +116,9 @@ module tb_safety;
       ckb_fault_t win;
       logic found;
       // compare what the DUT shows now with the model's view from the previous edge
-      // status and first show a clear in the cycle it is requested
-      if (status !== (m_status & ~status_clr))
-        fail($sformatf("status %h, model %h", status, m_status & ~status_clr));
-      if (first !== (((m_status & ~status_clr) != 0) ? m_first : '0))
+      // a clear takes effect at the edge that ends its cycle, as a fault does
+      if (status !== m_status) fail($sformatf("status %h, model %h", status, m_status));
+      if (first !== ((m_status != 0) ? m_first : '0))
         fail($sformatf("first %h, model %h", first, m_first));
       if (fault_event !== m_event) fail("event differs from model");
       if (m_event && fault_code !== m_code)
@@ -220,6 +219,17 @@ module tb_safety;
     step(2);
     if (status[FC_W_PAR]) fail("status bit not cleared");
     if (!first.valid || first.code != FC_W_PAR) fail("first record lost while status nonzero");
+    // a clear in the cycle in which the same fault recurs keeps the bit, a clear one cycle
+    // later removes it at the end of its own cycle
+    fault_in[3] = make_fault(FC_WIN_MISS, 4);
+    status_clr  = 32'd1 << FC_WIN_MISS;
+    step();
+    if (!status[FC_WIN_MISS]) fail("clear in the cycle of a recurring fault took its bit");
+    fault_in = '0;
+    step();
+    status_clr = '0;
+    if (status[FC_WIN_MISS]) fail("clear not shown in the cycle after it");
+    if (!status[FC_ROB_PAR]) fail("clear of one bit took another");
     clear_all();
     if (status != 0 || first.valid || fault_irq) fail("clear all left state");
     // fatal classes, forced end and promotion
