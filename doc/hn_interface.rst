@@ -350,7 +350,7 @@ fault of that agent.
      - the beat is copied into the write buffer, or discarded with a refused or failed write-line
    * - SRSP
      - 16
-     - the response has been applied, 3 cycles after it is on the pins
+     - the response has been applied, 4 cycles after it is on the pins
 
 A flit dropped for a header parity error returns no credit, since its class bit may be the flipped
 one. The agent's link goes down, and every credit is granted afresh when it comes back up.

@@ -268,10 +268,12 @@ module ckb_hn_port
   end
 
   // SRSP IN
-  // A snoop response is applied as soon as it is checked, so its credit goes back on arrival.
+  // A snoop response is applied as soon as it is checked, so its credit goes back with the check.
+  // A response with a header parity error returns none, because the link goes down.
   logic                      srsp_arrive;
   logic                      srsp_drop;
   logic                      srsp_take;
+  logic                      srsp_free;
   logic                      srsp_nocrd_q;
   logic                      srsp_chk_valid;
   logic                      srsp_hdr_err;
@@ -310,6 +312,7 @@ module ckb_hn_port
   );
 
   assign srsp_take = srsp_arrive && !srsp_drop;
+  assign srsp_free = srsp_chk_valid && up && !srsp_hdr_err;
   assign fire_srsp = inj_srsp && srsp_take;
 
   ckb_hn_port_crd_in #(
@@ -322,7 +325,7 @@ module ckb_hn_port
       .live_i  (live),
       .arrive_i(srsp_arrive),
       .drop_o  (srsp_drop),
-      .free_i  (srsp_take),
+      .free_i  (srsp_free),
       .crd_o   (agent_srsp_crd_o)
   );
 

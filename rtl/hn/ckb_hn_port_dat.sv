@@ -274,19 +274,21 @@ module ckb_hn_port_dat
   end
 
   // CREDITS
-  logic [1:0] free_q;
+  // A beat with a header parity error is not stored and returns no credit, because the link goes
+  // down.
+  logic free_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      free_q <= '0;
+      free_q <= 1'b0;
     end else begin
-      free_q <= 2'(wdata_valid_q) + 2'(chk_valid && up_i && chk_hdr_err);
+      free_q <= wdata_valid_q;
     end
   end
 
   ckb_hn_port_crd_in #(
       .Depth(DatInCrd),
-      .FreeW(2)
+      .FreeW(1)
   ) u_crd (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
