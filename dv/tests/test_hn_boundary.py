@@ -1,8 +1,8 @@
 import cocotb
 
-from dv.env.hn_ext import HFC
+from dv.env.hn_ext import HFC, REG, ExtEnv
 from dv.env.hn_scenarios import quiet_cpus
-from dv.env.hn_sweep import Sweep, SweepEnv, check_sweep, until
+from dv.env.hn_sweep import Lines, Sweep, SweepEnv, check_sweep, until
 
 LIMIT_US = 600
 CPUS = (1, 2, 3)
@@ -80,4 +80,67 @@ async def no_credit_for_a_dropped_header(dut):
                 wrong.append(f"{channel} bit {bit} agent {agent}: {pool} credit pulses {late} cycles after the flit")
     check_sweep(dut, env, sweep)
     assert not wrong, "SRSP and DAT in credits:\n" + "\n".join(wrong)
+    await env.finish()
+
+
+# A FAULT_STATUS CLEAR AROUND THE FAULT'S EVENT
+@cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
+async def status_clear_around_the_event(dut):
+    """A write of 1 to the stale bit with its access phase from 8 cycles before the event to 3 after.
+
+    The bit is set at the edge that ends the cycle before the event, and a clear takes effect at the
+    edge that ends its access phase, unless the fault recurs in that cycle. So a clear up to the
+    cycle before the event leaves the bit set, and a later one clears it. fault_irq_o rises with the
+    event and falls 2 cycles after a clearing write's access phase.
+    """
+    env = ExtEnv(dut, seed=173, send_stall=0.0, credit_stall=0.0)
+    await env.start()
+    quiet_cpus(env)
+    bridge = env.bridge
+    lines = Lines(0x7C_0000)
+    stale = HFC["STALE"]
+    bit = 1 << stale
+
+    async def trial(lead):
+        """The clear is queued lead cycles after the stale release (before it when negative)."""
+        since = env.cycle
+        if lead < 0:
+            record = env.core.apb(REG["FAULT_STATUS"], bit, True)
+            await env.cycles(-lead)
+            bridge.send_raw_release(lines.take())
+        else:
+            bridge.send_raw_release(lines.take())
+            await env.cycles(lead)
+            record = env.core.apb(REG["FAULT_STATUS"], bit, True)
+        seen = await env.wait_fault(stale, since)
+        await env.wait_for(lambda: record["done"], 40, "the clearing write")
+        assert not record["slverr"], "the clearing write answered with PSLVERR"
+        await env.cycles(6)
+        status = await env.reg("FAULT_STATUS")
+        irq = [(cycle, value) for cycle, value in env.faults.levels["fault_irq_o"] if cycle >= since]
+        await env.clear_faults()
+        await env.cycles(4)
+        return record["cycle"] - seen, seen, record["cycle"], status, irq
+
+    # The lead moves the clear by one cycle per trial, and each trial is sorted by where it landed
+    results = {}
+    for lead in range(-24, 24):
+        offset, seen, access, status, irq = await trial(lead)
+        results.setdefault(offset, (seen, access, status, irq))
+        if all(step in results for step in range(-8, 4)):
+            break
+    missing = [step for step in range(-8, 4) if step not in results]
+    assert not missing, f"no clear landed at {missing} cycles from the event"
+    wrong = []
+    for step in range(-8, 4):
+        seen, access, status, irq = results[step]
+        kept = step <= -1
+        if bool(status & bit) != kept:
+            wrong.append(f"clear {step:+d} cycles from the event: FAULT_STATUS {status:#x}, bit {stale} "
+                         f"expected {int(kept)}")
+        expected = [(seen, 1)] if kept else [(seen, 1), (access + 2, 0)]
+        if irq != expected:
+            wrong.append(f"clear {step:+d} cycles from the event at {seen}: fault_irq_o changes {irq}, "
+                         f"expected {expected}")
+    assert not wrong, "\n".join(wrong)
     await env.finish()

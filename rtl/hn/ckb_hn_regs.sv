@@ -191,7 +191,7 @@ module ckb_hn_regs
   logic [NumAgents-1:0] offline_q, offline_d;
   logic [HnNumFaultCodes-1:0] promote_q, promote_d;
   logic [HnNumFaultCodes-1:0] irq_en_q, irq_en_d;
-  logic [HnNumFaultCodes-1:0] status_clr_q, status_clr_d;
+  logic [HnNumFaultCodes-1:0] status_clr_d;
   ckb_hn_inj_t inj_q, inj_d;  // armed is the one-cycle arm request
   logic [NumCounters-1:0][HnCountW-1:0] count_q, count_d;
   logic pready_q;
@@ -416,7 +416,6 @@ module ckb_hn_regs
       offline_q <= HnAgentOfflineReset[NumAgents-1:0];
       promote_q <= HnFaultPromoteReset;
       irq_en_q <= HnFaultIrqEnReset;
-      status_clr_q <= '0;
       inj_q <= '{armed: 1'b0, point: HINJ_REQ, agent: '0, bit_idx: '0};
       count_q <= '0;
       pready_q <= 1'b0;
@@ -431,7 +430,6 @@ module ckb_hn_regs
       offline_q <= offline_d;
       promote_q <= promote_d;
       irq_en_q <= irq_en_d;
-      status_clr_q <= status_clr_d;
       inj_q <= inj_d;
       count_q <= count_d;
       pready_q <= 1'b1;
@@ -452,7 +450,9 @@ module ckb_hn_regs
   assign trk_cap_o = trk_cap_q;
   assign wr_cap_o = wr_cap_q;
   assign offline_o = offline_q;
-  assign log_ctl_o.status_clr = status_clr_q;
+  // The clear is passed on in its access phase, so the safety unit applies it at the edge that
+  // ends the phase, together with any fault of that cycle.
+  assign log_ctl_o.status_clr = status_clr_d;
   assign log_ctl_o.promote = promote_q;
   assign log_ctl_o.irq_en = irq_en_q;
   assign log_ctl_o.inj_arm = inj_q;
@@ -469,7 +469,7 @@ module ckb_hn_regs
   `CKB_ASSUME(apb_setup_before_access, (psel_i && !penable_i) |=> (psel_i && penable_i))
   `CKB_ASSUME(apb_address_stable, (psel_i && !penable_i) |=> $stable(paddr_i))
   `CKB_ASSERT(a_arm_single_cycle, inj_q.armed |=> !inj_q.armed)
-  `CKB_ASSERT(a_clear_single_cycle, (status_clr_q != '0) |=> (status_clr_q == '0))
+  `CKB_ASSERT(a_clear_single_cycle, (status_clr_d != '0) |=> (status_clr_d == '0))
   for (genvar a = 0; a < NumAgents; a++) begin : g_cap_checks
     `CKB_ASSERT(a_cap_range, trk_cap_q[a] <= HnTrkCapMax)
     `CKB_ASSERT(a_wr_cap_range, wr_cap_q[a] <= HnWrCapMax)
@@ -479,7 +479,7 @@ module ckb_hn_regs
   end
   `CKB_ASSERT_KNOWN(a_pready_known, pready_o)
   `CKB_ASSERT_KNOWN(a_pslverr_known, pslverr_o)
-  `CKB_ASSERT_KNOWN(a_control_known, {offline_o, inj_q.armed, status_clr_q})
+  `CKB_ASSERT_KNOWN(a_control_known, {offline_o, inj_q.armed, status_clr_d})
 
   `CKB_COVER(c_count_saturates, count_event[CNT_STALE] && (count_q[CNT_STALE] == '1))
   `CKB_COVER(c_cap_clamped,

@@ -103,7 +103,7 @@ package ckb_hn_regs_pkg;
 
   // REGISTERS TO SAFETY UNIT
   typedef struct packed {
-    logic [HnNumFaultCodes-1:0] status_clr;  // write one to clear, one cycle
+    logic [HnNumFaultCodes-1:0] status_clr;  // write one to clear, in the access phase
     logic [HnNumFaultCodes-1:0] promote;
     logic [HnNumFaultCodes-1:0] irq_en;
     ckb_hn_inj_t                inj_arm;     // armed for one cycle by an arm write

@@ -205,10 +205,15 @@ module ckb_hn_safety
   end
 
   // FAULT OUTPUTS
+  // The outputs take a new fault in the cycle its status bit is set, but a clear a cycle after the
+  // status, so they follow every register write 2 cycles after its access phase.
   logic event_q;
   logic [HnFaultCodeW-1:0] code_q;
   logic fatal_q;
   logic irq_q;
+  logic [HnNumFaultCodes-1:0] pin_status;
+
+  assign pin_status = status_q | set_mask;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -225,8 +230,8 @@ module ckb_hn_safety
       first_lost_q <= first_lost_d;
       event_q <= (head_valid != '0);
       code_q <= winner.code;
-      fatal_q <= (status_d & (HnFatalDefault | log_ctl_i.promote)) != '0;
-      irq_q <= (status_d & log_ctl_i.irq_en) != '0;
+      fatal_q <= (pin_status & (HnFatalDefault | log_ctl_i.promote)) != '0;
+      irq_q <= (pin_status & log_ctl_i.irq_en) != '0;
     end
   end
 
