@@ -246,20 +246,22 @@ The agents are assumptions that follow the specification:
   it, or as a stale unlock of a lock for which it has no node and no lock message in flight.
 
 ``ckb_hn_arb_formal`` drives the scheduler at three agents. Queue heads are free but hold until
-taken while the link is up, carry their own agent number and a kind of their class. Caps are held
-from the first cycle. Tracker and write-entry counts stay within the table's sizes, the trackers
-held and the free ones add up to 32, and a count rises only by the admission that the table took
-in the cycle before. The lock window and served range are free.
+taken while the link is up, carry their own agent number and a kind of their class. Caps are free
+in every cycle and come a cycle ahead, as the register file gives them to the scheduler. Tracker
+and write-entry counts stay within the table's sizes, the trackers held and the free ones add up to
+32, and a count rises only by the admission that the table took in the cycle before. The lock
+window and served range are free.
 
 Properties
 ~~~~~~~~~~
 
 A bounded proof is a bounded model check from reset with ``abc bmc3``, to the depth given in clock
-cycles. The unbounded one uses ``abc pdr``. Times are wall-clock seconds of each task in one run of
+cycles. The unbounded one uses ``abc pdr``. Times are wall-clock seconds of each task on a shared
+8-core machine, front end included. The lock unit's come from one run of
 ``dv/formal/run.sh build/formal 2 dv/formal/ckb_hn_lock.sby dv/formal/ckb_hn_arb.sby``, which runs
-the two proof files side by side with two jobs each, on a shared 8-core machine, front end
-included. That run took 92 seconds. The whole ``make formal`` with the write engine's tasks was not
-timed.
+the two proof files side by side with two jobs each and took 92 seconds. The scheduler's come from
+one run of ``dv/formal/run.sh build/formal 2 dv/formal/ckb_hn_arb.sby``. The whole ``make formal``
+with the write engine's tasks was not timed.
 
 .. list-table::
    :header-rows: 1
@@ -352,21 +354,21 @@ timed.
      - ``arb_safe``
      - unbounded
      - pass
-     - 18 s
+     - 56 s
    * - ``p_arb_adm_acq``, ``p_arb_adm_rel`` and their ``_same`` twins
      - Each take is admitted in the next cycle, and only then, with its agent, kind, ``txn`` and
        line address.
      - ``arb_safe``
      - unbounded
      - pass
-     - 18 s
+     - 56 s
    * - ``p_arb_cap``, ``p_arb_free``
      - An acquire is taken only while its agent, with the admission in flight, holds fewer
        trackers than its cap, and a tracker is free beyond that admission.
      - ``arb_safe``
      - unbounded
      - pass
-     - 18 s
+     - 56 s
    * - ``p_arb_wr_cap``, ``p_arb_wr_gap``, ``p_arb_rel_room``
      - A write-line is taken only under its agent's write cap, with a write entry free and no
        write-line taken in the cycle before, and a release-class message only with room in the
@@ -374,19 +376,21 @@ timed.
      - ``arb_safe``
      - unbounded
      - pass
-     - 18 s
+     - 56 s
    * - ``p_arb_acq_turn``
-     - An acquire is taken within 4 cycles in which it could be taken.
+     - An acquire is taken within 4 cycles in which it could be taken, a tracker freed in a cycle
+       counting from the next.
      - ``arb_acq_turn``
      - bounded, 16 cycles
      - pass
-     - 4 s
+     - 13 s
    * - ``p_arb_rel_turn``
-     - A release-class message is taken within 4 cycles in which it could be taken.
+     - A release-class message is taken within 4 cycles in which it could be taken, a write entry
+       freed in a cycle counting from the next.
      - ``arb_rel_turn``
      - bounded, 16 cycles
      - pass
-     - 7 s
+     - 12 s
 
 The covers of task ``lock_reach`` were reached at these depths: a lock handed on by an unlock and
 one handed on by a link-down at cycle 6, a handed-on lock-grant taken at 7, a lock error with all
@@ -394,8 +398,8 @@ four of an agent's nodes in use at 9, and a lock-grant to an agent whose link we
 held a node and came up again at 11. The last lies beyond the depth of ``lock_answer``, so that
 proof does not reach an agent that comes back. Task ``lock_reach_polite`` reached the same covers
 under the mutual exclusion task's assumption, with the hand-on by an unlock at cycle 7. Task
-``arb_reach`` reached both admissions in one
-cycle with an acquire waiting, and an admission that fills an agent's cap, at cycle 3.
+``arb_reach`` reached both admissions in one cycle with an acquire waiting, and an admission that
+fills an agent's cap, at cycle 3, and a cap below the trackers its agent holds at cycle 4.
 
 Release-class starvation
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -403,10 +407,11 @@ Release-class starvation
 ``p_arb_rel_turn`` first failed at cycle 6. In that trace agent 2 shows a write-line, agents 0 and
 1 show releases, and the table has a write entry free only in every second cycle. The rotation,
 which went on after the agent served last, picked agent 1 in every cycle in which agent 2 could be
-taken, so agent 2 waited without bound. The release class now goes to the waiting agent served
-least recently (see the ingress scheduler in the design notes), and the property passes at 16
-cycles. Its bound of 4 cycles is exactly what the design meets: the two other agents once each,
-and one cycle because the write cap is checked a cycle early.
+taken, so agent 2 waited without bound. An acquire whose cap is lowered and raised again meets the
+same rotation. Both classes now go to the waiting agent served least recently (see the ingress
+scheduler in the design notes), and both properties pass at 16 cycles with the caps free. Their
+bound of 4 cycles is exactly what the design meets: the two other agents once each, and the first
+cycle after reset, in which the registered cap checks still hold their reset value.
 
 Limits of the home node proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -169,15 +169,18 @@ Ingress scheduler
 -----------------
 
 ``ckb_hn_arb`` takes at most one release-class message and one acquire-class request per cycle from
-agents whose link is up, the acquire class in rotation. A write-line is taken only when a write
-entry is free and no write-line was taken in the cycle before, so the write data of two write-lines
-never overlap on the way to the write buffer. The release class goes to the waiting agent that was
-served least recently, so a head that waits goes before every agent served after it. A plain
-rotation could pass a write-line in every cycle in which it could be taken. An acquire request is
-taken only when a request tracker is free and its agent holds fewer trackers than its cap. Lock
-messages are passed to the lock unit in rotation. The scheduler marks each request whose address is
-outside the served range, or which is coherent and inside the lock window, with ``range_err``. Both
-admissions go into registers, and the transaction table must take them.
+agents whose link is up. A write-line is taken only when a write entry is free and no write-line was
+taken in the cycle before, so the write data of two write-lines never overlap on the way to the
+write buffer. Each class goes to the waiting agent that was served least recently, so a head that
+waits goes before every agent served after it. A plain rotation could pass a head in every cycle in
+which it could be taken if it cannot be taken in the cycles between, as a write-line that finds a
+write entry free only in every second cycle, or an acquire whose cap is lowered and raised again. An
+acquire request is taken only when a request tracker is free and its agent holds fewer trackers than
+its cap. The caps come from the register file a cycle ahead, so a cap applies to the requests taken
+from the cycle after its write, and a tracker or write entry freed in a cycle serves its agent from
+the next cycle on. Lock messages are passed to the lock unit in rotation. The scheduler marks each
+request whose address is outside the served range, or which is coherent and inside the lock window,
+with ``range_err``. Both admissions go into registers, and the transaction table must take them.
 
 A write-line is also taken only while its agent holds fewer write entries than its write cap. The
 table counts the entries of each agent in registers, from admission until the write-ack leaves, and
@@ -373,8 +376,10 @@ taken in the cycle it is offered.
        its index. Each is a register of the table and does not yet count the admission the scheduler
        made in the cycle before, so the scheduler counts that one itself
    * - regs to arb
-     - ``cfg`` (``ckb_hn_cfg_t``), ``trk_cap`` (per agent, ``ReqTrkW+1``)
-     - range, lock window, tracker caps
+     - ``cfg`` (``ckb_hn_cfg_t``), ``trk_cap_next`` (per agent, ``ReqTrkW+1``), ``wr_cap_next``
+       (per agent, ``WrEntW+1``)
+     - range, lock window, and the tracker and write caps that the registers hold from the next
+       cycle on
    * - arb to lock
      - ``lock_msg_valid``, ``lock_msg``, ``lock_msg_ready``
      - one lock message per cycle

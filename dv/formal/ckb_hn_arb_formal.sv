@@ -16,21 +16,21 @@ module ckb_hn_arb_formal
     input ckb_hn_lock_msg_t [NumAgents-1:0] lock_i,
 
     input ckb_hn_cfg_t                            cfg_i,
-    input logic        [NumAgents-1:0][ReqTrkW:0] trk_cap_i,
+    input logic        [NumAgents-1:0][ReqTrkW:0] trk_cap_next_i,
     input logic        [    ReqTrkW:0]            trk_free_i,
     input logic        [NumAgents-1:0][ReqTrkW:0] trk_count_i,
     input logic                                   wr_free_i,
     input logic        [   WrEntW-1:0]            wr_free_entry_i,
-    input logic        [NumAgents-1:0][ WrEntW:0] wr_cap_i,
+    input logic        [NumAgents-1:0][ WrEntW:0] wr_cap_next_i,
     input logic        [NumAgents-1:0][ WrEntW:0] wr_count_i,
     input logic                                   lock_msg_ready_i,
     input logic                                   rel_room_i
 );
 
-  // Configuration holds from the first cycle on
-  logic [$bits(ckb_hn_cfg_t)+NumAgents*(ReqTrkW+WrEntW+2)-1:0] held, held_q;
+  // The range and lock window hold from the first cycle on, and the caps are free
+  ckb_hn_cfg_t held, held_q;
 
-  assign held = {cfg_i, trk_cap_i, wr_cap_i};
+  assign held = cfg_i;
 
   always_ff @(posedge clk_i) begin
     held_q <= held;
@@ -75,12 +75,12 @@ module ckb_hn_arb_formal
       .lock_i          (lock_i),
       .lock_ready_o    (lock_ready_o),
       .cfg_i           (cfg_i),
-      .trk_cap_i       (trk_cap_i),
+      .trk_cap_next_i  (trk_cap_next_i),
       .trk_free_i      (trk_free_i),
       .trk_count_i     (trk_count_i),
       .wr_free_i       (wr_free_i),
       .wr_free_entry_i (wr_free_entry_i),
-      .wr_cap_i        (wr_cap_i),
+      .wr_cap_next_i   (wr_cap_next_i),
       .wr_count_i      (wr_count_i),
       .adm_acq_valid_o (adm_acq_valid_o),
       .adm_acq_o       (adm_acq_o),
@@ -127,9 +127,9 @@ module ckb_hn_arb_formal
     automatic int unsigned held_sum = 0;
     automatic int unsigned wr_sum = 0;
     for (int unsigned a = 0; a < NumAgents; a++) begin
-      assume (trk_cap_i[a] <= (ReqTrkW + 1)'(NumReqTrk));
+      assume (trk_cap_next_i[a] <= (ReqTrkW + 1)'(NumReqTrk));
       assume (trk_count_i[a] <= (ReqTrkW + 1)'(NumReqTrk));
-      assume (wr_cap_i[a] <= (WrEntW + 1)'(NumWrEnt));
+      assume (wr_cap_next_i[a] <= (WrEntW + 1)'(NumWrEnt));
       assume (wr_count_i[a] <= (WrEntW + 1)'(NumWrEnt));
       held_sum += 32'(trk_count_i[a]);
       wr_sum += 32'(wr_count_i[a]);
@@ -179,7 +179,12 @@ module ckb_hn_arb_formal
       rst_ni && adm_acq_valid_o && adm_rel_valid_o && (u_arb.u_props.g_turn[2].acq_wait_q != '0));
   c_cap_full :
   cover property (@(posedge clk_i)
-      rst_ni && acq_valid_i[0] && up_i[0] && (u_arb.u_props.held[0] == 8'(trk_cap_i[0])) &&
-      (trk_cap_i[0] != '0) && adm_acq_valid_o && (adm_acq_o.agent == '0));
+      rst_ni && acq_valid_i[0] && up_i[0] &&
+      (u_arb.u_props.held[0] == 8'(u_arb.u_props.trk_cap[0])) &&
+      (u_arb.u_props.trk_cap[0] != '0) && adm_acq_valid_o && (adm_acq_o.agent == '0));
+  c_cap_below_held :
+  cover property (@(posedge clk_i)
+      rst_ni && acq_valid_i[0] && up_i[0] && (u_arb.u_props.trk_cap[0] != '0) &&
+      (u_arb.u_props.held[0] > 8'(u_arb.u_props.trk_cap[0])));
 
 endmodule

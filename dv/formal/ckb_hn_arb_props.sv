@@ -19,11 +19,11 @@ module ckb_hn_arb_props
     input logic        [NumAgents-1:0]            rel_ready_i,
     input logic        [NumAgents-1:0]            lock_valid_i,
     input logic        [NumAgents-1:0]            lock_ready_i,
-    input logic        [NumAgents-1:0][ReqTrkW:0] trk_cap_i,
+    input logic        [NumAgents-1:0][ReqTrkW:0] trk_cap_next_i,
     input logic        [    ReqTrkW:0]            trk_free_i,
     input logic        [NumAgents-1:0][ReqTrkW:0] trk_count_i,
     input logic                                   wr_free_i,
-    input logic        [NumAgents-1:0][ WrEntW:0] wr_cap_i,
+    input logic        [NumAgents-1:0][ WrEntW:0] wr_cap_next_i,
     input logic        [NumAgents-1:0][ WrEntW:0] wr_count_i,
     input logic                                   adm_acq_valid_i,
     input ckb_hn_req_t                            adm_acq_i,
@@ -116,9 +116,18 @@ module ckb_hn_arb_props
 
   // CAPS AND FREE ENTRIES
   // An acquire is taken only while its agent, counting the admission in flight, is under its cap
-  // and a tracker is free beyond that admission.
-  logic [NumAgents-1:0][ReqTrkW+1:0] held;
-  logic [NumAgents-1:0][WrEntW+1:0] wr_held;
+  // and a tracker is free beyond that admission. The cap of a cycle is the value that the register
+  // file showed for it a cycle ahead, which is its register from the cycle after the write.
+  logic [NumAgents-1:0][ReqTrkW:0] trk_cap;
+  logic [NumAgents-1:0][ WrEntW:0] wr_cap;
+
+  always_ff @(posedge clk_i) begin
+    trk_cap <= trk_cap_next_i;
+    wr_cap  <= wr_cap_next_i;
+  end
+
+  logic [NumAgents-1:0][ReqTrkW+1:0] held, held_seen_q;
+  logic [NumAgents-1:0][WrEntW+1:0] wr_held, wr_seen_q;
   logic [ReqTrkW+1:0] free_left;
   logic [NumAgents-1:0] acq_eligible, rel_eligible;
 
@@ -127,25 +136,41 @@ module ckb_hn_arb_props
     for (int unsigned a = 0; a < NumAgents; a++) begin
       held[a] = (ReqTrkW + 2)'(trk_count_i[a]) +
           (ReqTrkW + 2)'(adm_acq_valid_i && (adm_acq_i.agent == AgentW'(a)));
-      acq_eligible[a] = up_i[a] && acq_valid_i[a] && (held[a] < (ReqTrkW + 2)'(trk_cap_i[a])) &&
+      acq_eligible[a] = up_i[a] && acq_valid_i[a] &&
+          (held_seen_q[a] < (ReqTrkW + 2)'(trk_cap[a])) &&
           (trk_free_i > (ReqTrkW + 1)'(adm_acq_valid_i));
       wr_held[a] = (WrEntW + 2)'(wr_count_i[a]) +
           (WrEntW + 2)'(wl_any_q && (rel_agent_q == AgentIdxW'(a)));
       rel_eligible[a] = up_i[a] && rel_valid_i[a] && rel_room_i &&
           ((rel_i[a].kind != KIND_WR_LINE) ||
-           (wr_free_i && !wl_any_q && (wr_held[a] < (WrEntW + 2)'(wr_cap_i[a]))));
+           (wr_free_i && !wl_any_q && (wr_seen_q[a] < (WrEntW + 2)'(wr_cap[a]))));
     end
   end
 
-  `CKB_PROP(p_arb_cap, acq_any, held[acq_agent] < (ReqTrkW + 2)'(trk_cap_i[acq_agent]))
+  // A tracker or write entry freed in a cycle serves its agent from the next cycle on, so an
+  // agent's head could be taken while it held fewer than its cap in the cycle before, counting the
+  // takes of that cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_seen_q <= '0;
+      wr_seen_q   <= '0;
+    end else begin
+      for (int unsigned a = 0; a < NumAgents; a++) begin
+        held_seen_q[a] <= held[a] + (ReqTrkW + 2)'(acq_take[a]);
+        wr_seen_q[a]   <= wr_held[a] + (WrEntW + 2)'(wl_take[a]);
+      end
+    end
+  end
+
+  `CKB_PROP(p_arb_cap, acq_any, held[acq_agent] < (ReqTrkW + 2)'(trk_cap[acq_agent]))
   `CKB_PROP(p_arb_free, acq_any, trk_free_i > (ReqTrkW + 1)'(adm_acq_valid_i))
   `CKB_PROP(p_arb_wr_gap, wl_any, wr_free_i && !wl_any_q)
-  `CKB_PROP(p_arb_wr_cap, wl_any, wr_held[rel_agent] < (WrEntW + 2)'(wr_cap_i[rel_agent]))
+  `CKB_PROP(p_arb_wr_cap, wl_any, wr_held[rel_agent] < (WrEntW + 2)'(wr_cap[rel_agent]))
   `CKB_PROP(p_arb_rel_room, rel_any, rel_room_i)
 
   // PROGRESS
-  // Counted in cycles in which the agent's head could be taken. In rotation every other agent is
-  // served at most once before it.
+  // Counted in cycles in which the agent's head could be taken. Served in order of last service,
+  // every other agent goes at most once before it.
   for (genvar a = 0; a < NumAgents; a++) begin : g_turn
     logic [7:0] acq_wait_q, rel_wait_q;
 
@@ -189,11 +214,11 @@ bind ckb_hn_arb ckb_hn_arb_props #(
     .rel_ready_i    (rel_ready_o),
     .lock_valid_i   (lock_valid_i),
     .lock_ready_i   (lock_ready_o),
-    .trk_cap_i      (trk_cap_i),
+    .trk_cap_next_i (trk_cap_next_i),
     .trk_free_i     (trk_free_i),
     .trk_count_i    (trk_count_i),
     .wr_free_i      (wr_free_i),
-    .wr_cap_i       (wr_cap_i),
+    .wr_cap_next_i  (wr_cap_next_i),
     .wr_count_i     (wr_count_i),
     .adm_acq_valid_i(adm_acq_valid_o),
     .adm_acq_i      (adm_acq_o),

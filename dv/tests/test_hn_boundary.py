@@ -1,11 +1,16 @@
+import random
+
 import cocotb
 
-from dv.env.hn_ext import HFC, REG, ExtEnv
-from dv.env.hn_scenarios import quiet_cpus
+from dv.env.hn_ext import HFC, REG, TRK_CAP_BASE, ExtEnv
+from dv.env.hn_scenarios import quiet_cpus, wide_lines
 from dv.env.hn_sweep import Lines, Sweep, SweepEnv, check_sweep, until
+from dv.model.hn_flit import LINE_BYTES, OP_RD_ONCE
 
 LIMIT_US = 600
 CPUS = (1, 2, 3)
+WR_CAP_BASE = 0x140
+CAP_MAX = 32
 FLIT_BITS = 256
 SRSP_CREDIT_LAG = 4  # cycles from a snoop response on the pins to its credit
 
@@ -143,4 +148,58 @@ async def status_clear_around_the_event(dut):
             wrong.append(f"clear {step:+d} cycles from the event at {seen}: fault_irq_o changes {irq}, "
                          f"expected {expected}")
     assert not wrong, "\n".join(wrong)
+    await env.finish()
+
+
+# CAPS LOWERED UNDER TRAFFIC
+@cocotb.test(timeout_time=LIMIT_US * 2, timeout_unit="us")
+async def tracker_cap_lowered_under_reads(dut):
+    """Three CPUs stream read-onces while agent 1's TRK_CAP is written to 0 to 4 and back to 32, 40 times."""
+    env = ExtEnv(dut, seed=175, latency=60, mem_valid_stall=0.0, mem_ready_stall=0.0, send_stall=0.0,
+                 credit_stall=0.0)
+    await env.start()
+    quiet_cpus(env)
+    rng = random.Random(175)
+    lines = iter(range(0x200_0000, 0x400_0000, LINE_BYTES))
+    for a in CPUS:
+        env.cpu(a).max_outstanding = CAP_MAX
+
+    def feed():
+        for a in CPUS:
+            cpu = env.cpu(a)
+            while len(cpu.outstanding) < 16:
+                if not cpu.request(OP_RD_ONCE, next(lines)):
+                    break
+
+    async def run(cycles):
+        for _ in range(cycles):
+            feed()
+            await env.step()
+
+    await run(200)
+    for _ in range(40):
+        await env.write(TRK_CAP_BASE + 4 * 1, rng.randrange(5))
+        await run(rng.randrange(2, 40))
+        await env.write(TRK_CAP_BASE + 4 * 1, CAP_MAX)
+        await run(rng.randrange(2, 40))
+    await env.finish()
+
+
+@cocotb.test(timeout_time=LIMIT_US * 4, timeout_unit="us")
+async def write_cap_changed_under_traffic(dut):
+    """Random coherent traffic of every agent, memory answering in 50 to 150 cycles, and agent 2's WR_CAP
+    written to 1 to 8, and at times back to 32, every 50 to 300 cycles."""
+    lines = wide_lines(200)
+    env = ExtEnv(dut, seed=177, lines=lines, cpu_rate=0.3)
+    await env.start()
+    env.bridge.lines = list(lines)
+    env.bridge.rate = 0.2
+    rng = random.Random(177)
+    for _ in range(30):
+        value = CAP_MAX if rng.random() < 0.25 else rng.randrange(1, 9)
+        await env.write(WR_CAP_BASE + 4 * 2, value)
+        for _ in range(rng.randrange(50, 300)):
+            env.memory.latency = rng.randrange(50, 151)
+            await env.step()
+    await env.write(WR_CAP_BASE + 4 * 2, CAP_MAX)
     await env.finish()

@@ -258,8 +258,8 @@ module ckb_hn
 
   // safety and registers
   ckb_hn_cfg_t cfg;
-  logic [NumAgents-1:0][ReqTrkW:0] trk_cap;
-  logic [NumAgents-1:0][WrEntW:0] wr_cap;
+  logic [NumAgents-1:0][ReqTrkW:0] trk_cap_next;
+  logic [NumAgents-1:0][WrEntW:0] wr_cap_next;
   logic [NumAgents-1:0] offline;
   logic tick;
   ckb_hn_inj_t inj;
@@ -382,12 +382,12 @@ module ckb_hn
       .lock_i          (lock),
       .lock_ready_o    (lock_ready),
       .cfg_i           (cfg),
-      .trk_cap_i       (trk_cap),
+      .trk_cap_next_i  (trk_cap_next),
       .trk_free_i      (trk_free),
       .trk_count_i     (trk_count),
       .wr_free_i       (wr_free),
       .wr_free_entry_i (wr_free_entry),
-      .wr_cap_i        (wr_cap),
+      .wr_cap_next_i   (wr_cap_next),
       .wr_count_i      (wr_count),
       .adm_acq_valid_o (adm_acq_valid),
       .adm_acq_o       (adm_acq),
@@ -618,8 +618,8 @@ module ckb_hn
       .prdata_o        (prdata_o),
       .pslverr_o       (pslverr_o),
       .cfg_o           (cfg),
-      .trk_cap_o       (trk_cap),
-      .wr_cap_o        (wr_cap),
+      .trk_cap_next_o  (trk_cap_next),
+      .wr_cap_next_o   (wr_cap_next),
       .offline_o       (offline),
       .up_i            (port_up),
       .down_i          (port_down),

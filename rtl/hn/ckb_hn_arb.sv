@@ -26,12 +26,12 @@ module ckb_hn_arb
     // verilator lint_off UNUSEDSIGNAL
     input ckb_hn_cfg_t                            cfg_i,            // range and lock window only
     // verilator lint_on UNUSEDSIGNAL
-    input logic        [NumAgents-1:0][ReqTrkW:0] trk_cap_i,
+    input logic        [NumAgents-1:0][ReqTrkW:0] trk_cap_next_i,   // caps from the next cycle on
     input logic        [    ReqTrkW:0]            trk_free_i,
     input logic        [NumAgents-1:0][ReqTrkW:0] trk_count_i,
     input logic                                   wr_free_i,
     input logic        [   WrEntW-1:0]            wr_free_entry_i,
-    input logic        [NumAgents-1:0][ WrEntW:0] wr_cap_i,
+    input logic        [NumAgents-1:0][ WrEntW:0] wr_cap_next_i,
     input logic        [NumAgents-1:0][ WrEntW:0] wr_count_i,
 
     // ADMISSIONS
@@ -89,7 +89,8 @@ module ckb_hn_arb
   // ACQUIRE
   // The table's counts lag by the admission in the register, so that one is counted here. The
   // cap check is registered a cycle early with the grant of that cycle counted too, which leaves
-  // a tracker freed in that cycle to the next admission and keeps the compare off the pick.
+  // a tracker freed in that cycle to the next admission and keeps the compare off the pick. It
+  // compares with the cap of the cycle it is used in, which the register file shows a cycle ahead.
   logic                        adm_acq_valid_q;
   ckb_hn_req_t                 adm_acq_q;
   logic                        trk_avail;
@@ -112,7 +113,7 @@ module ckb_hn_arb
     logic granted;
 
     assign count    = CapW'(trk_count_i[a]);
-    assign cap      = CapW'(trk_cap_i[a]);
+    assign cap      = CapW'(trk_cap_next_i[a]);
     assign below[0] = (count < cap);
     assign below[1] = (count + CapW'(1) < cap);
     assign below[2] = (count + CapW'(2) < cap);
@@ -139,18 +140,16 @@ module ckb_hn_arb
   end
 
   assign acq_req = up_i & acq_valid_i & cap_ok_q & {NumAgents{trk_avail}};
+  assign acq_gnt_valid = (acq_req != '0);
 
-  ckb_rr_arb #(
-      .N(NumAgents)
-  ) u_acq_pick (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (acq_req),
-      .advance_i  (acq_gnt_valid),
-      .gnt_o      (acq_gnt),
-      .gnt_idx_o  (acq_gnt_idx),
-      .gnt_valid_o(acq_gnt_valid)
-  );
+  always_comb begin
+    acq_gnt_idx = '0;
+    for (int unsigned a = 0; a < NumAgents; a++) begin
+      if (acq_gnt[a]) begin
+        acq_gnt_idx = IdxW'(a);
+      end
+    end
+  end
 
   always_comb begin
     acq_pick     = '0;
@@ -184,8 +183,7 @@ module ckb_hn_arb
   // RELEASE CLASS
   // A write-line needs a free write entry, and none is taken right after a write-line, because
   // the table's free entry does not yet show that admission. It also needs its agent below that
-  // agent's write cap. The heads are served in order of last service rather than in rotation,
-  // because a rotation can pass a waiting write-line in every cycle in which it could be taken.
+  // agent's write cap.
   logic                                    adm_rel_valid_q;
   ckb_hn_req_t                             adm_rel_q;
   logic        [   WrEntW-1:0]             adm_rel_entry_q;
@@ -221,7 +219,7 @@ module ckb_hn_arb
     logic [1:0] below;  // count plus 0 or 1 is below the cap
 
     assign wr_held[a] = WrCapW'(wr_count_i[a]);
-    assign wr_limit[a] = WrCapW'(wr_cap_i[a]);
+    assign wr_limit[a] = WrCapW'(wr_cap_next_i[a]);
     assign below[0] = (wr_held[a] < wr_limit[a]);
     assign below[1] = (wr_held[a] + WrCapW'(1) < wr_limit[a]);
     assign wl_prior[a] = adm_wl_q && (adm_rel_q.agent == AgentW'(a));
@@ -237,35 +235,50 @@ module ckb_hn_arb
     end
   end
 
-  // Service order
-  // One bit per pair of agents, set while the lower one goes first. The agent served goes behind
-  // every other, so the pairs keep a total order.
-  logic [NumAgents-1:0][NumAgents-1:0] rel_before;  // bit b of row a set while a goes first
+  // SERVICE ORDER
+  // Each class goes to its waiting agent served least recently rather than in rotation, so a head
+  // that waits goes before every agent served after it. A rotation can pass a head in every cycle
+  // in which it could be taken if it cannot be taken in the cycles between, as a write-line that
+  // finds a write entry free only in every second cycle, or an acquire whose cap is lowered and
+  // raised again. One bit per pair of agents and class is set while the lower one goes first. The
+  // agent served goes behind every other, so the pairs keep a total order.
+  localparam int unsigned ClassAcq = 0;
+  localparam int unsigned ClassRel = 1;
 
-  for (genvar a = 0; a < NumAgents; a++) begin : g_rel_order
-    for (genvar b = 0; b < NumAgents; b++) begin : g_pair
-      if (a < b) begin : g_bit
-        logic first_q;
+  logic [1:0][NumAgents-1:0] class_req;
+  logic [1:0][NumAgents-1:0] class_gnt;
 
-        always_ff @(posedge clk_i or negedge rst_ni) begin
-          if (!rst_ni) begin
-            first_q <= 1'b1;
-          end else if (rel_gnt[a] || rel_gnt[b]) begin
-            first_q <= rel_gnt[b];
+  assign class_req[ClassAcq] = acq_req;
+  assign class_req[ClassRel] = rel_req;
+  assign acq_gnt = class_gnt[ClassAcq];
+  assign rel_gnt = class_gnt[ClassRel];
+
+  for (genvar c = 0; c < 2; c++) begin : g_order
+    logic [NumAgents-1:0][NumAgents-1:0] ahead;  // bit b of row a set while a goes first
+
+    for (genvar a = 0; a < NumAgents; a++) begin : g_row
+      for (genvar b = 0; b < NumAgents; b++) begin : g_pair
+        if (a < b) begin : g_bit
+          logic first_q;
+
+          always_ff @(posedge clk_i or negedge rst_ni) begin
+            if (!rst_ni) begin
+              first_q <= 1'b1;
+            end else if (class_gnt[c][a] || class_gnt[c][b]) begin
+              first_q <= class_gnt[c][b];
+            end
           end
+
+          assign ahead[a][b] = first_q;
+          assign ahead[b][a] = !first_q;
+        end else if (a == b) begin : g_self
+          assign ahead[a][b] = 1'b1;
         end
-
-        assign rel_before[a][b] = first_q;
-        assign rel_before[b][a] = !first_q;
-      end else if (a == b) begin : g_self
-        assign rel_before[a][b] = 1'b1;
       end
-    end
-  end
 
-  // An agent is served when no requesting agent goes before it
-  for (genvar a = 0; a < NumAgents; a++) begin : g_rel_gnt
-    assign rel_gnt[a] = rel_req[a] && ((rel_req & ~rel_before[a]) == '0);
+      // An agent is served when no requesting agent goes before it
+      assign class_gnt[c][a] = class_req[c][a] && ((class_req[c] & ~ahead[a]) == '0);
+    end
   end
 
   assign rel_gnt_valid = (rel_req != '0);
@@ -442,7 +455,7 @@ module ckb_hn_arb
   `CKB_ASSERT(a_acq_needs_tracker, acq_gnt_valid |-> (trk_free_i != '0))
   `CKB_ASSERT(a_wl_needs_entry, (rel_gnt_valid && rel_pick_wl) |-> wr_free_i)
   `CKB_ASSERT(a_wl_spacing, adm_wl_q |-> !(rel_gnt_valid && rel_pick_wl))
-  // The table's count and the write-line in the register stay below the cap of a cycle earlier
+  // The table's count and the write-line in the register stay below the cap of their cycle
   for (genvar a = 0; a < NumAgents; a++) begin : g_wr_cap_checks
     `CKB_ASSERT(a_wl_below_cap,
                 wl_granted[a] |-> ((wr_held[a] + WrCapW'(wl_prior[a])) < $past(wr_limit[a])))

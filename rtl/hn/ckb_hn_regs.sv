@@ -23,8 +23,8 @@ module ckb_hn_regs
 
     // CONFIGURATION
     output ckb_hn_cfg_t                            cfg_o,
-    output logic        [NumAgents-1:0][ReqTrkW:0] trk_cap_o,
-    output logic        [NumAgents-1:0][ WrEntW:0] wr_cap_o,
+    output logic        [NumAgents-1:0][ReqTrkW:0] trk_cap_next_o,  // caps from the next cycle on
+    output logic        [NumAgents-1:0][ WrEntW:0] wr_cap_next_o,
     output logic        [NumAgents-1:0]            offline_o,
 
     // STATUS
@@ -447,8 +447,10 @@ module ckb_hn_regs
   assign prdata_o = read_word;
   assign pslverr_o = pslverr_q;
   assign cfg_o = cfg_q;
-  assign trk_cap_o = trk_cap_q;
-  assign wr_cap_o = wr_cap_q;
+  // The scheduler registers its cap checks, so it takes each cap a cycle ahead to use it in the
+  // cycle after the write, as every other unit does.
+  assign trk_cap_next_o = trk_cap_d;
+  assign wr_cap_next_o = wr_cap_d;
   assign offline_o = offline_q;
   // The clear is passed on in its access phase, so the safety unit applies it at the edge that
   // ends the phase, together with any fault of that cycle.
