@@ -180,6 +180,7 @@ module ckb_hn
   logic [NumAgents-1:0] dato_req_ready;
   logic [NumAgents-1:0] dato_rsv;
   logic [NumAgents-1:0] dato_room;
+  logic [NumReqTrk-1:0] dato_wait;
 
   // scheduler
   logic adm_acq_valid;
@@ -438,6 +439,7 @@ module ckb_hn
       .mrd_ready_i     (mrd_ready),
       .mrd_done_valid_i(mrd_done_valid),
       .mrd_done_trk_i  (mrd_done_trk),
+      .dat_wait_i      (dato_wait),
       .mwr_valid_o     (mwr_valid),
       .mwr_o           (mwr),
       .mwr_ready_i     (mwr_ready),
@@ -546,6 +548,7 @@ module ckb_hn
       .dato_room_i    (dato_room),
       .dato_rsv_o     (dato_rsv),
       .down_i         (port_down),
+      .dato_wait_o    (dato_wait),
       .tick_i         (tick),
       .mem_timeout_i  (cfg.mem_timeout),
       .fault_o        (mem_fault),

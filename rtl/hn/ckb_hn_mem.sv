@@ -87,6 +87,7 @@ module ckb_hn_mem
     input  logic         [NumAgents-1:0] dato_room_i,
     output logic         [NumAgents-1:0] dato_rsv_o,
     input  logic         [NumAgents-1:0] down_i,
+    output logic         [NumReqTrk-1:0] dato_wait_o,
 
     // SAFETY
     input  logic                tick_i,
@@ -140,6 +141,7 @@ module ckb_hn_mem
       .dato_room_i    (dato_room_i),
       .dato_rsv_o     (dato_rsv_o),
       .down_i         (down_i),
+      .dato_wait_o    (dato_wait_o),
       .tick_i         (tick_i),
       .mem_timeout_i  (mem_timeout_i),
       .fault_o        (rd_fault),

@@ -41,6 +41,7 @@ module ckb_hn_mem_rd
     input  logic         [NumAgents-1:0] dato_room_i,   // a beat picked now has a credit
     output logic         [NumAgents-1:0] dato_rsv_o,    // the beat picked a cycle ago takes it
     input  logic         [NumAgents-1:0] down_i,
+    output logic         [NumReqTrk-1:0] dato_wait_o,   // a beat waits for its agent's credit
 
     // SAFETY
     input  logic                          tick_i,
@@ -254,7 +255,9 @@ module ckb_hn_mem_rd
   // DAT OUT PICK
   // A beat is picked only when its agent's port has a credit left for it, so the output queue
   // never waits on one agent. The queue's own count still bounds the picks on the way.
+  logic [NumReqTrk-1:0] beat_next;
   logic [NumReqTrk-1:0] want;
+  logic [NumReqTrk-1:0] room_wait_q;
   logic [NumReqTrk-1:0] pick_oh;
   logic [  ReqTrkW-1:0] pick_trk;
   logic                 pick_go;
@@ -266,9 +269,22 @@ module ckb_hn_mem_rd
   assign slot_free = (slots_q < OutCntW'(OutDepth));
 
   for (genvar t = 0; t < NumReqTrk; t++) begin : g_want
-    assign want[t] = slot_free && busy_q[t] && !trk_down[t] && trk_room[t] &&
+    assign beat_next[t] = busy_q[t] && !trk_down[t] &&
         ((arr_q[t][0] && !pick_q[t][0]) || (arr_q[t][1] && pick_q[t][0] && !pick_q[t][1]));
+    assign want[t] = slot_free && beat_next[t] && trk_room[t];
   end
+
+  // Waits for the agent's credit, for the transaction table's answer timeout. A beat that waits
+  // only for a slot or its turn at the pick is not counted.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_wait_q <= '0;
+    end else begin
+      room_wait_q <= beat_next & ~trk_room;
+    end
+  end
+
+  assign dato_wait_o = room_wait_q;
 
   ckb_rr_arb #(
       .N(NumReqTrk)

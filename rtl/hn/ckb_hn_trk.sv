@@ -46,6 +46,7 @@ module ckb_hn_trk
     input  logic           mrd_ready_i,
     input  logic               mrd_done_valid_i,
     input  logic [ReqTrkW-1:0] mrd_done_trk_i,
+    input  logic [NumReqTrk-1:0] dat_wait_i,  // read data waits for its agent's DAT out credit
 
     output logic              mwr_valid_o,
     output ckb_hn_mem_wr_t    mwr_o,
@@ -106,6 +107,7 @@ module ckb_hn_trk
   ckb_hn_rsp_t grant;
   logic [LineAddrW-1:0] chk_laddr;
   logic chk_block;
+  logic [NumReqTrk-1:0][NumAgents-1:0] held;
 
   ckb_hn_trk_req #(
       .NumAgents(NumAgents)
@@ -140,6 +142,8 @@ module ckb_hn_trk
       .grant_valid_o     (grant_valid),
       .grant_agent_o     (grant_agent),
       .grant_o           (grant),
+      .dat_wait_i        (dat_wait_i),
+      .held_o            (held),
       .mrd_valid_o       (mrd_valid_o),
       .mrd_o             (mrd_o),
       .mrd_ready_i       (mrd_ready_i),
@@ -179,6 +183,7 @@ module ckb_hn_trk
       .open_i            (snp_open_q),
       .busy_o            (snp_busy),
       .ret_o             (snp_ret),
+      .held_i            (held),
       .tick_i            (tick_i),
       .timeout_i         (snp_timeout_i),
       .tag_fault_o       (tag_fault),

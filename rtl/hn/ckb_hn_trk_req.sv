@@ -49,6 +49,10 @@ module ckb_hn_trk_req
     output logic        [   AgentW-1:0] grant_agent_o,
     output ckb_hn_rsp_t                 grant_o,
 
+    // answers held for room behind which a later request of the line waits
+    input  logic [NumReqTrk-1:0]                dat_wait_i,
+    output logic [NumReqTrk-1:0][NumAgents-1:0] held_o,
+
     // memory reads
     output logic                 mrd_valid_o,
     output ckb_hn_mem_rd_t       mrd_o,
@@ -328,6 +332,18 @@ module ckb_hn_trk_req
     assign grant_req[t] = (rt_q[t] == RT_GRANT) && !r_down[t] && room_i[AgentIdxW'(r_agent_q[t])];
     assign mem_req[t] = (rt_q[t] == RT_MEM) && !r_down[t] && !r_wblock_q[t];
     assign r_err[t] = r_range_q[t] || r_perr_q[t];
+  end
+
+  // HELD ANSWERS
+  // A decided answer that waits for its agent's room while a tracker is linked behind it is
+  // timed with the snoops and ends through the agent's link-down.
+  for (genvar t = 0; t < NumReqTrk; t++) begin : g_held
+    logic waits;
+    assign waits = ((rt_q[t] == RT_GRANT) && !room_i[AgentIdxW'(r_agent_q[t])]) ||
+        ((rt_q[t] == RT_MEM_WAIT) && dat_wait_i[t]);
+    for (genvar a = 0; a < NumAgents; a++) begin : g_agent
+      assign held_o[t][a] = waits && !tail_q[t] && !r_down[t] && (r_agent_q[t] == AgentW'(a));
+    end
   end
 
   ckb_hn_trk_ans u_ans (

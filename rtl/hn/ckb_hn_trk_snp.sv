@@ -38,6 +38,9 @@ module ckb_hn_trk_snp
     output logic [NumTrk-1:0] busy_o,  // snoops to send or answer, or an owner wait
     output logic [NumTrk-1:0][NumAgents-1:0] ret_o,
 
+    // answer held for its agent's room while a later request of its line waits, agent one-hot
+    input logic [NumReqTrk-1:0][NumAgents-1:0] held_i,
+
     input logic tick_i,
     input logic [7:0] timeout_i,
     output logic [NumAgents-1:0] tag_fault_o,
@@ -60,6 +63,8 @@ module ckb_hn_trk_snp
   logic [NumTrk-1:0] wait_q, wait_d;
   logic [NumTrk-1:0][7:0] age_q, age_d;
   logic [NumAgents-1:0] reported_q, reported_d;
+  logic [NumReqTrk-1:0][NumAgents-1:0] held_q;
+  logic [NumTrk-1:0] held_any;
 
   // RESPONSES
   // Registered first, so that the decode below starts from flops.
@@ -192,6 +197,24 @@ module ckb_hn_trk_snp
   assign snp_agent_o = main_q.agent;
   assign snp_o = main_q.snp;
 
+  // HELD ANSWERS
+  // A held answer ages on the tracker's snoop age, which is idle once the tracker's snoops end.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      held_q <= held_i;
+    end
+  end
+
+  for (genvar t = 0; t < NumTrk; t++) begin : g_held_any
+    if (t < NumReqTrk) begin : g_req
+      assign held_any[t] = (held_q[t] != '0);
+    end else begin : g_ev
+      assign held_any[t] = 1'b0;
+    end
+  end
+
   // PER TRACKER STATE
   logic timeout_on;
   assign timeout_on = (timeout_i != '0);
@@ -255,7 +278,7 @@ module ckb_hn_trk_snp
       end
 
       // Age counts from the load, so a snoop held for want of room still times out.
-      if ((todo_q[t] | out_q[t]) == '0) begin
+      if (((todo_q[t] | out_q[t]) == '0) && !held_any[t]) begin
         age_d[t] = '0;
       end else if (tick_i && (age_q[t] != '1)) begin
         age_d[t] = age_q[t] + 8'd1;
@@ -300,23 +323,31 @@ module ckb_hn_trk_snp
   // The silent agents of every tracker past the limit are reported once each, until their link
   // goes down. An agent is silent when its snoop is out, or still to send while its port has no
   // room. A snoop that waits only for its turn at the picker is not the agent's fault.
+  // A held answer past the limit reports its own agent in the same way.
   logic [NumAgents-1:0] silent;
   logic [NumAgents-1:0] late_out;
   logic [NumAgents-1:0] late_todo;
+  logic [NumAgents-1:0] late_held;
 
   always_comb begin
     late_out  = '0;
     late_todo = '0;
+    late_held = '0;
     for (int t = 0; t < NumTrk; t++) begin
       if (timeout_on && (age_q[t] >= timeout_i)) begin
         late_out  = late_out | out_q[t];
         late_todo = late_todo | todo_q[t];
       end
     end
+    for (int t = 0; t < NumReqTrk; t++) begin
+      if (timeout_on && (age_q[t] >= timeout_i)) begin
+        late_held = late_held | held_q[t];
+      end
+    end
   end
 
   // Room is applied once per agent after the merge, which keeps the load on its flops low.
-  assign silent = late_out | (late_todo & ~open_i);
+  assign silent = late_out | (late_todo & ~open_i) | late_held;
 
   assign tmo_fault_o = silent & ~reported_q & ~down_i;
   assign reported_d  = (reported_q | tmo_fault_o) & ~down_i;
@@ -357,5 +388,10 @@ module ckb_hn_trk_snp
   `CKB_COVER(c_pick_passes_full_agent, pick_take && ((todo_any & ~open_i & ~down_i) != '0))
   `CKB_COVER(c_timeout_before_send, (tmo_fault_o & ~open_i) != '0)
   // verilator lint_on SYNCASYNCNET
+
+  for (genvar t = 0; t < NumReqTrk; t++) begin : g_held_assert
+    `CKB_ASSERT(a_held_onehot, $onehot0(held_q[t]))
+    `CKB_ASSERT(a_held_no_snoop, (held_q[t] != '0) |-> ((todo_q[t] | out_q[t]) == '0))
+  end
 
 endmodule
