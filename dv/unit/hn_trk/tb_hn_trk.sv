@@ -62,6 +62,11 @@ module tb_hn_trk;
   int silent_agent;  // answers no snoop, or -1
   int tick_period;
   int snp_timeout;
+  int hold_agent;  // holds back its RSP and DAT out credits in phases, or -1
+  int hold_first;
+  int hold_len;
+  int hold_gap;
+  int wait_bound;  // cycles from admission to answer allowed to the other agents, or 0
   bit obey_room;
   bit latency_check;
   bit seq_lines;  // every request takes a line of its own
@@ -103,6 +108,7 @@ module tb_hn_trk;
   logic mrd_ready;
   logic mrd_done_valid;
   logic [ReqTrkW-1:0] mrd_done_trk;
+  logic [NumReqTrk-1:0] dat_wait;
   logic mwr_valid;
   ckb_hn_mem_wr_t mwr;
   logic mwr_ready;
@@ -153,6 +159,7 @@ module tb_hn_trk;
       .mrd_ready_i     (mrd_ready),
       .mrd_done_valid_i(mrd_done_valid),
       .mrd_done_trk_i  (mrd_done_trk),
+      .dat_wait_i      (dat_wait),
       .mwr_valid_o     (mwr_valid),
       .mwr_o           (mwr),
       .mwr_ready_i     (mwr_ready),
@@ -178,6 +185,7 @@ module tb_hn_trk;
   ckb_hn_srsp_t [NA-1:0] srsp_nx;
   logic mrd_done_valid_nx;
   logic [ReqTrkW-1:0] mrd_done_trk_nx;
+  logic [NumReqTrk-1:0] dat_wait_nx;
   logic mwr_done_valid_nx;
   ckb_hn_mem_wdone_t mwr_done_nx;
   logic sf_rsp_valid_nx;
@@ -292,6 +300,8 @@ module tb_hn_trk;
     bit isolated;  // no other admission within a few cycles of its own
     int ev;  // eviction record that serves it
     bit in_snoop;
+    int ready_at;  // its read data could have left, held back by its agent's credits
+    bit delivered;  // its grant or read data has left the table
   } req_t;
 
   typedef struct {
@@ -524,6 +534,11 @@ module tb_hn_trk;
     silent_agent = -1;
     tick_period = 0;
     snp_timeout = 0;
+    hold_agent = -1;
+    hold_first = 0;
+    hold_len = 0;
+    hold_gap = 1;
+    wait_bound = 0;
     obey_room = 1'b1;
     latency_check = 1'b0;
     seq_lines = 1'b0;
@@ -702,6 +717,25 @@ module tb_hn_trk;
         tick_period = 4;
         snp_timeout = 10;
         cover_need["timeout_fault"] = 1;
+      end
+      "hold": begin
+        // Releases only, so that the write-acks of the holding agent keep no write entry.
+        num_reqs = 1500;
+        num_lines = 8;
+        req_pct = 6;
+        wb_pct = 2;
+        wl_pct = 0;
+        kind_w = '{10, 30, 40, 20};
+        tick_period = 4;
+        snp_timeout = 16;
+        hold_agent = 1;
+        hold_first = 400;
+        hold_len = 2000;
+        hold_gap = 2600;
+        wait_bound = 1000;
+        cover_need["hold_timeout_grant"] = 1;
+        cover_need["hold_timeout_read"] = 1;
+        cover_need["held_answer_long"] = 1;
       end
       "range": begin
         num_reqs = 500;
@@ -1078,6 +1112,8 @@ module tb_hn_trk;
     r.isolated = 1'b0;
     r.ev = -1;
     r.in_snoop = 1'b0;
+    r.ready_at = -1;
+    r.delivered = 1'b0;
     reqs[num_req_made] = r;
     acq_q[a].push_back(num_req_made);
     if (line < MaxLines) begin
@@ -1159,6 +1195,54 @@ module tb_hn_trk;
       end
       default: ;
     endcase
+  endfunction
+
+  // CREDIT HOLD
+  // The holding agent takes no RSP flit and no read data in its hold phases.
+  function automatic int hold_start(int at);
+    if (hold_agent < 0 || at < hold_first) return -1;
+    return hold_first + ((at - hold_first) / hold_gap) * hold_gap;
+  endfunction
+
+  function automatic bit holding(int a);
+    int start = hold_start(now);
+    return (a == hold_agent) && !link_down[a] && (start >= 0) && (now < start + hold_len);
+  endfunction
+
+  // An answer timeout is allowed once a decided answer of the agent has waited for its credits
+  // for the timeout, with a later request of its line admitted behind it all that time.
+  function automatic bit held_timeout_ok(int a, output bit is_rd);
+    int need = (snp_timeout - 1) * tick_period;
+    int phase = hold_start(now);
+    is_rd = 1'b0;
+    if (a != hold_agent || phase < 0 || now > phase + hold_len + 8) return 1'b0;
+    foreach (reqs[i]) begin
+      int from;
+      if (reqs[i].agent != a || reqs[i].adm_at < 0 || reqs[i].aborted || reqs[i].delivered ||
+          reqs[i].decided_at < 0)
+        continue;
+      if (is_read(reqs[i].kind) && reqs[i].ready_at < 0) continue;
+      from = is_read(reqs[i].kind) ? reqs[i].ready_at : reqs[i].decided_at;
+      if (from < phase) from = phase;
+      foreach (reqs[j]) begin
+        int since = from;
+        if (reqs[j].line != reqs[i].line || reqs[j].adm_at <= reqs[i].adm_at || reqs[j].started)
+          continue;
+        if (reqs[j].adm_at > since) since = reqs[j].adm_at;
+        if (now - since >= need) begin
+          is_rd = is_read(reqs[i].kind);
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void check_wait(int id);
+    if (wait_bound == 0 || reqs[id].agent == hold_agent || reqs[id].aborted) return;
+    if (now - reqs[id].adm_at > wait_bound)
+      fail($sformatf("request %0d of agent %0d answered %0d cycles after admission", id,
+                     reqs[id].agent, now - reqs[id].adm_at));
   endfunction
 
   // LINK-DOWN
@@ -1709,12 +1793,17 @@ module tb_hn_trk;
     item.value = mem_value.exists(reqs[id].line) ? mem_value[reqs[id].line] : 0;
     rd_q.push_back(item);
     reqs[id].answered = 1'b1;
+    check_wait(id);
   endfunction
 
   function automatic void mrd_completed(rd_item_t item);
     int id = item.req;
     dlv_item_t d;
     if (!reqs.exists(id)) return;
+    reqs[id].delivered = 1'b1;
+    if (reqs[id].ready_at >= 0 && !reqs[id].aborted &&
+        now - reqs[id].ready_at > 2 * snp_timeout * tick_period)
+      count("held_answer_long");
     if (!reqs[id].aborted) finish_req(id);
     if (reqs[id].aborted || link_down[reqs[id].agent]) return;
     if (reqs[id].range_err) begin
@@ -1789,6 +1878,11 @@ module tb_hn_trk;
       if (x.laddr != reqs[id].laddr) fail($sformatf("grant of request %0d, wrong line", id));
       if (x.err != reqs[id].range_err) fail($sformatf("grant of request %0d, err %0d", id, x.err));
       reqs[id].answered = 1'b1;
+      reqs[id].delivered = 1'b1;
+      check_wait(id);
+      if (a == hold_agent && reqs[id].decided_at >= 0 &&
+          now - reqs[id].decided_at > 2 * snp_timeout * tick_period)
+        count("held_answer_long");
       ag_open[a]--;
       if (reqs[id].range_err) begin
         count("range_grant");
@@ -2014,8 +2108,16 @@ module tb_hn_trk;
   task automatic drive_memory();
     mrd_done_valid_nx = 1'b0;
     mwr_done_valid_nx = 1'b0;
+    dat_wait_nx = '0;
     for (int i = 0; i < rd_q.size(); i++) begin
-      if (rd_q[i].due <= now) begin
+      if (rd_q[i].due <= now && reqs.exists(rd_q[i].req) && holding(reqs[rd_q[i].req].agent) &&
+          !reqs[rd_q[i].req].aborted) begin
+        dat_wait_nx[rd_q[i].trk] = 1'b1;
+        if (reqs[rd_q[i].req].ready_at < 0) reqs[rd_q[i].req].ready_at = now;
+      end
+    end
+    for (int i = 0; i < rd_q.size(); i++) begin
+      if (rd_q[i].due <= now && !dat_wait_nx[rd_q[i].trk]) begin
         rd_item_t item = rd_q[i];
         rd_q.delete(i);
         mrd_done_valid_nx = 1'b1;
@@ -2101,8 +2203,12 @@ module tb_hn_trk;
         HFC_SNP_TIMEOUT: begin
           if (int'(fault.index) < NA) tmo_fault_seen[fault.index]++;
           count("timeout_fault");
-          if (int'(fault.index) != silent_agent)
-            fail($sformatf("snoop timeout names agent %0d", fault.index));
+          if (int'(fault.index) != silent_agent) begin
+            bit is_rd;
+            if (held_timeout_ok(int'(fault.index), is_rd))
+              count(is_rd ? "hold_timeout_read" : "hold_timeout_grant");
+            else fail($sformatf("snoop timeout names agent %0d", fault.index));
+          end
           if (int'(fault.index) < NA) down_req[fault.index] = 1'b1;
         end
         default: fail($sformatf("fault code %0d", fault.code));
@@ -2162,7 +2268,7 @@ module tb_hn_trk;
     for (int a = 0; a < NA; a++) begin
       snp_ready_nx[a] = chance(snp_ready_pct);
       snp_room_nx[a] = chance(snp_room_pct);
-      rsp_ready_nx[a] = !link_down[a] && chance(rsp_ready_pct);
+      rsp_ready_nx[a] = !link_down[a] && chance(rsp_ready_pct) && !holding(a);
       down_nx[a] = link_down[a];
     end
     tick_nx = (tick_period != 0) && ((now % tick_period) == 0);
@@ -2175,6 +2281,7 @@ module tb_hn_trk;
     srsp <= srsp_nx;
     mrd_done_valid <= mrd_done_valid_nx;
     mrd_done_trk <= mrd_done_trk_nx;
+    dat_wait <= dat_wait_nx;
     mwr_done_valid <= mwr_done_valid_nx;
     mwr_done <= mwr_done_nx;
     sf_rsp_valid <= sf_rsp_valid_nx;
@@ -2233,6 +2340,7 @@ module tb_hn_trk;
     mrd_ready = 1'b0;
     mrd_done_valid = 1'b0;
     mrd_done_trk = '0;
+    dat_wait = '0;
     mwr_ready = 1'b0;
     mwr_done_valid = 1'b0;
     mwr_done = '0;
@@ -2243,6 +2351,7 @@ module tb_hn_trk;
     adm_rel_entry_nx = '0;
     srsp_nx = '0;
     mrd_done_trk_nx = '0;
+    dat_wait_nx = '0;
     mwr_done_nx = '0;
     sf_rsp_nx = '0;
     down_nx = '0;
