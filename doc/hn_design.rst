@@ -233,6 +233,9 @@ agent. A later PENDING from that agent then ends its snoop at once. Completions 
 
 A request tracker that needs memory data sends its read only when the CAM finds no write entry of
 its line that is waiting for its memory response. Its answer leaves after its data has left.
+A decided tracker whose grant waits for room in its agent's answer queue, or whose read data waits
+at the memory port for its agent's DAT out credit, while another tracker is linked behind it, ages
+on its own snoop age and is reported with the snoop timeouts, so its agent's link goes down.
 
 Snoop filter
 ------------

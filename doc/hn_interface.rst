@@ -364,9 +364,18 @@ tracker caps (``TRK_CAP``) and write caps (``WR_CAP``) share the request tracker
 out among the agents. At reset one agent may take them all, and an agent that holds back its RSP
 credits then keeps the trackers and write entries whose answers wait, which stalls the requests
 and write-lines of every agent. With the caps shared out, snoops, answers and read data to the
-other agents keep flowing, and requests of the other agents that wait on that agent's snoops end
-through the snoop response timeout (see Errors). The lock unit's shared answer room is the one
-exception (see Answers under Locks).
+other agents keep flowing, and requests of the other agents that wait on that agent's snoops, or
+behind its grant or read data on a line, end through the snoop response timeout (see Errors). The
+lock unit's shared answer room is the one exception (see Answers under Locks).
+
+A decided request whose grant or read data waits for room at its agent's port while a later
+request of the same line waits behind it is timed like a snoop. Once it has waited
+``SNP_TIMEOUT`` ticks in that state, counted from the first tick at which both hold, the home takes
+the agent's link down and logs ``HFC_SNP_TIMEOUT`` with that agent as index, fatal, as for a snoop
+response timeout. The request then ends without its answer, as a request of a down agent does
+(see step 3 under Link-down), and the later request runs on the line. A ``SNP_TIMEOUT`` of 0
+never times out. While no later request of its line waits, an answer waits for room without bound,
+and it delays only its own agent.
 
 Links
 -----
@@ -532,7 +541,8 @@ at every egress.
      - agent's link taken down, fatal in the log
    * - DAT in data parity on a write-line's beat
      - H10
-   * - snoop response timeout
+   * - snoop response timeout, or a grant or read data held for room at its agent's port while a
+       later request of its line waits behind it (see Credits)
      - agent's link taken down, fatal in the log
    * - memory ``RRESP`` not OKAY
      - data sent with error status, logged. The directory is updated as if the read had

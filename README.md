@@ -287,7 +287,8 @@ Its register header is `sw/include/ckb_hn_regs.h`. The ID register reads magic 0
   write entries.
 - Snoops and read data are picked only for agents whose port has room, so an agent that holds back
   its SNP, RSP or DAT out credits delays only itself once the caps share the trackers and write
-  entries out, and its waiting snoops end through the snoop response timeout.
+  entries out, and its waiting snoops, and its grants and read data that a later request of their
+  line waits behind, end through the snoop response timeout.
 - A snoop filter of 1,024 sets of 8 ways in four single-port RAM banks, one operation per cycle with
   a same-set hold and a release-class bypass, victim choice among the ways no request holds, and
   eviction by back-invalidation.
@@ -357,9 +358,7 @@ Its register header is `sw/include/ckb_hn_regs.h`. The ID register reads magic 0
   section does not state.
 - At reset one agent may hold every request tracker and every write entry. The independence of the
   agents' credits holds only once `TRK_CAP` and `WR_CAP` share them out, and a cap of 0 also stops
-  the agent's releases behind its write-lines. A request of another agent for the same line waits
-  behind a grant or read data that a credit hold keeps from leaving, with no timeout (found by
-  reasoning, not tested).
+  the agent's releases behind its write-lines.
 - A snoop never overtakes read data at the home's pins, because a read's tracker ends only once its
   data has left, so the data half of review case HN2 cannot be reached from the pins and rule A1 is
   exercised there only by link latency the testbench does not model. The grant half, a snoop
