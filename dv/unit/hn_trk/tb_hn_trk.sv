@@ -67,6 +67,9 @@ module tb_hn_trk;
   int hold_len;
   int hold_gap;
   int wait_bound;  // cycles from admission to answer allowed to the other agents, or 0
+  int long_wait;  // a held answer that waited this long counts as held without bound
+  int private_lines;  // lines after the shared ones that the holding agent alone asks for
+  int private_pct;  // share of its requests that go to them
   bit obey_room;
   bit latency_check;
   bit seq_lines;  // every request takes a line of its own
@@ -539,6 +542,9 @@ module tb_hn_trk;
     hold_len = 0;
     hold_gap = 1;
     wait_bound = 0;
+    long_wait = 128;
+    private_lines = 0;
+    private_pct = 0;
     obey_room = 1'b1;
     latency_check = 1'b0;
     seq_lines = 1'b0;
@@ -718,7 +724,7 @@ module tb_hn_trk;
         snp_timeout = 10;
         cover_need["timeout_fault"] = 1;
       end
-      "hold": begin
+      "hold", "hold_never", "hold_alone": begin
         // Releases only, so that the write-acks of the holding agent keep no write entry.
         num_reqs = 1500;
         num_lines = 8;
@@ -736,6 +742,22 @@ module tb_hn_trk;
         cover_need["hold_timeout_grant"] = 1;
         cover_need["hold_timeout_read"] = 1;
         cover_need["held_answer_long"] = 1;
+        // A timeout of 0 lets every held answer and the requests behind it wait out the hold.
+        if (test_name == "hold_never") begin
+          snp_timeout = 0;
+          wait_bound = 0;
+          cover_need.delete("hold_timeout_grant");
+          cover_need.delete("hold_timeout_read");
+          cover_need["held_answer_long"] = 20;
+        end
+        // On lines of its own its answers wait out every hold, and nobody else waits for them.
+        if (test_name == "hold_alone") begin
+          private_lines = 4;
+          private_pct = 100;
+          cover_need.delete("hold_timeout_grant");
+          cover_need.delete("hold_timeout_read");
+          cover_need["held_answer_long"] = 10;
+        end
       end
       "range": begin
         num_reqs = 500;
@@ -1069,6 +1091,8 @@ module tb_hn_trk;
       tries = 0;
       do begin
         if (!seq_lines) line = rand_in(0, num_lines - 1);
+        if (a == hold_agent && private_lines > 0 && chance(private_pct))
+          line = num_lines + rand_in(0, private_lines - 1);
         tries++;
       end while ((ag_acq[a][line] >= 0 || ag_rogue[a][line] || ag_state[a][line] == StO) &&
                  tries < 8 && !seq_lines);
@@ -1215,7 +1239,7 @@ module tb_hn_trk;
     int need = (snp_timeout - 1) * tick_period;
     int phase = hold_start(now);
     is_rd = 1'b0;
-    if (a != hold_agent || phase < 0 || now > phase + hold_len + 8) return 1'b0;
+    if (snp_timeout == 0 || a != hold_agent || phase < 0 || now > phase + hold_len + 8) return 1'b0;
     foreach (reqs[i]) begin
       int from;
       if (reqs[i].agent != a || reqs[i].adm_at < 0 || reqs[i].aborted || reqs[i].delivered ||
@@ -1802,7 +1826,7 @@ module tb_hn_trk;
     if (!reqs.exists(id)) return;
     reqs[id].delivered = 1'b1;
     if (reqs[id].ready_at >= 0 && !reqs[id].aborted &&
-        now - reqs[id].ready_at > 2 * snp_timeout * tick_period)
+        now - reqs[id].ready_at > long_wait)
       count("held_answer_long");
     if (!reqs[id].aborted) finish_req(id);
     if (reqs[id].aborted || link_down[reqs[id].agent]) return;
@@ -1881,7 +1905,7 @@ module tb_hn_trk;
       reqs[id].delivered = 1'b1;
       check_wait(id);
       if (a == hold_agent && reqs[id].decided_at >= 0 &&
-          now - reqs[id].decided_at > 2 * snp_timeout * tick_period)
+          now - reqs[id].decided_at > long_wait)
         count("held_answer_long");
       ag_open[a]--;
       if (reqs[id].range_err) begin
@@ -2088,9 +2112,9 @@ module tb_hn_trk;
       end
       // Owners write back, sharers drop, new requests
       if (chance(wb_pct)) begin
-        int first = rand_in(0, num_lines - 1);
-        for (int k = 0; k < num_lines; k++) begin
-          int line = (first + k) % num_lines;
+        int first = rand_in(0, num_lines + private_lines - 1);
+        for (int k = 0; k < num_lines + private_lines; k++) begin
+          int line = (first + k) % (num_lines + private_lines);
           if (ag_state[a][line] == StO && ag_acq[a][line] < 0) begin
             give_up(a, line);
             break;
