@@ -336,13 +336,27 @@ module ckb_hn_trk_req
 
   // HELD ANSWERS
   // A decided answer that waits for its agent's room while a tracker is linked behind it is
-  // timed with the snoops and ends through the agent's link-down.
+  // timed with the snoops and ends through the agent's link-down. The room is taken a cycle late
+  // and the link state not at all, which keeps these loads off the grant path. The snoop unit
+  // drops the report of an agent that is down.
+  logic [NumAgents-1:0] room_late_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_late_q <= '0;
+    end else begin
+      room_late_q <= room_i;
+    end
+  end
+
   for (genvar t = 0; t < NumReqTrk; t++) begin : g_held
-    logic waits;
-    assign waits = ((rt_q[t] == RT_GRANT) && !room_i[AgentIdxW'(r_agent_q[t])]) ||
-        ((rt_q[t] == RT_MEM_WAIT) && dat_wait_i[t]);
+    logic grant_wait;
+    logic data_wait;
+    assign grant_wait = (rt_q[t] == RT_GRANT) && !tail_q[t];
+    assign data_wait = (rt_q[t] == RT_MEM_WAIT) && !tail_q[t] && dat_wait_i[t];
     for (genvar a = 0; a < NumAgents; a++) begin : g_agent
-      assign held_o[t][a] = waits && !tail_q[t] && !r_down[t] && (r_agent_q[t] == AgentW'(a));
+      assign held_o[t][a] = (r_agent_q[t] == AgentW'(a)) &&
+          (data_wait || (grant_wait && !room_late_q[a]));
     end
   end
 
