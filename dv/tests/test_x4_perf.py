@@ -1,16 +1,27 @@
 import cocotb
 
 from dv.env.env_x4 import DATA_BYTES, PORTS, X4Env, qos_value
-from perf_budget import WINDOW_SKIP, Budget, rates
+from perf_budget import (
+    CREDIT_LOOP,
+    CREDIT_LOOP_SEEN,
+    LEAST_CREDIT_FLOOR,
+    ROUND_TRIP_SEEN,
+    WINDOW_SKIP,
+    check_pins,
+    least_credits,
+    rates,
+    start_budget,
+)
 
 LINES_PER_PORT = 320
 BRIDGE_BYTES = 32  # bytes per cycle of the one-port target
 TARGET = 0.90
+ROUND_TRIP_BOUND = 88  # the home's round trip at the pins that the write rate allows
 PORT_CEILING = DATA_BYTES / BRIDGE_BYTES
 SPREAD_LIMIT = 0.03  # of the run, between the first and the last port to finish
 
 
-async def measure(dut, env, budget, ports, lines):
+async def measure(dut, env, budget, ports, lines, floor=TARGET, round_trip=None):
     # One ID per port, per-ID mode, unshared full lines
     handles = {port: [] for port in ports}
     for port in ports:
@@ -30,29 +41,27 @@ async def measure(dut, env, budget, ports, lines):
                       "cycle %d", port, own, BRIDGE_BYTES, PORT_CEILING, side.w_last_cycle)
     ends = [handle.w_done_cycle for port in ports for handle in handles[port]]
     rate, window_lines, span = rates(ends)
+    start = sorted(ends)[WINDOW_SKIP - 1]
     finish = [env.ports[p].w_last_cycle for p in ports]
     spread = (max(finish) - min(finish)) / cycles
     dut._log.info("W throughput over ports %s first to last %.3f of %d bytes per cycle (%d lines "
                   "in %d cycles)", list(ports), whole, BRIDGE_BYTES, len(ports) * lines, cycles)
+    limit = f"target {TARGET:.2f}" if floor == TARGET else f"floor {floor:.2f}"
     dut._log.info("W throughput over ports %s sustained %.3f of %d bytes per cycle (%d lines in %d "
-                  "cycles after the first %d), target %.2f", list(ports), rate, BRIDGE_BYTES,
-                  window_lines, span, WINDOW_SKIP, TARGET)
+                  "cycles after the first %d), %s", list(ports), rate, BRIDGE_BYTES,
+                  window_lines, span, WINDOW_SKIP, limit)
     dut._log.info("ports finish within %d cycles, %.1f%% of the run, limit %.0f%%",
                   max(finish) - min(finish), 100 * spread, 100 * SPREAD_LIMIT)
-    budget.report(dut._log, sorted(ends)[WINDOW_SKIP - 1])
-    if rate < TARGET:
+    budget.report(dut._log, start)
+    if round_trip is not None:
+        check_pins(env, budget, start, round_trip, CREDIT_LOOP)
+    if rate < floor:
         env.error(f"sustained W throughput {rate:.3f} of {BRIDGE_BYTES} bytes per cycle over ports "
-                  f"{list(ports)} is below {TARGET:.2f}")
+                  f"{list(ports)} is below {floor:.2f}")
     if spread > SPREAD_LIMIT:
         env.error(f"ports with equal weights and work finish {max(finish) - min(finish)} cycles "
                   f"apart, {100 * spread:.1f}% of the run")
     await env.finish()
-
-
-def start_budget(dut, env):
-    budget = Budget(dut, dut.u_dut.u_core.u_wr, env.fabric.now)
-    cocotb.start_soon(budget.run())
-    return budget
 
 
 @cocotb.test(timeout_time=500, timeout_unit="us")
@@ -61,6 +70,25 @@ async def full_line_write_throughput_four_ports(dut):
     budget = start_budget(dut, env)
     await env.start()
     await measure(dut, env, budget, range(PORTS), LINES_PER_PORT)
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def full_line_write_throughput_four_ports_at_round_trip_bound(dut):
+    env = X4Env(dut, seed=174, round_trip=ROUND_TRIP_BOUND - ROUND_TRIP_SEEN,
+                credit_loop=CREDIT_LOOP - CREDIT_LOOP_SEEN, backpressure=0, gaps=0)
+    budget = start_budget(dut, env)
+    await env.start()
+    await measure(dut, env, budget, range(PORTS), LINES_PER_PORT, TARGET, ROUND_TRIP_BOUND)
+
+
+@cocotb.test(timeout_time=500, timeout_unit="us")
+async def full_line_write_throughput_four_ports_at_least_credits(dut):
+    env = X4Env(dut, seed=175, round_trip=60, credit_loop=CREDIT_LOOP - CREDIT_LOOP_SEEN,
+                backpressure=0, gaps=0, home_options=least_credits(CREDIT_LOOP))
+    budget = start_budget(dut, env)
+    await env.start()
+    await measure(dut, env, budget, range(PORTS), LINES_PER_PORT, LEAST_CREDIT_FLOOR,
+                  60 + ROUND_TRIP_SEEN)
 
 
 @cocotb.test(timeout_time=500, timeout_unit="us")
