@@ -862,20 +862,18 @@ class and 0.9 (*L* + 3) credits on DAT out, rounded up, where *L* is its own cre
 from a flit on the bridge's pins to the credit pulse that returns it. A loop of 61 cycles, as in the
 test, needs 29 and 58. Because a pool counts at most 64 credits, DAT out holds the rate only for
 *L* up to 68 cycles and each REQ class for *L* up to 139. These counts leave no margin. With exactly
-them, full-line writes sustained 0.889 to 0.906 of 32 bytes per cycle on the one-port variant and
-0.889 to 0.902 on the four-port variant over four ports, at loops of 21, 61 and 68 cycles. To reach
-the ceiling of 0.5 lines per cycle the pools need 0.5 (*L* + 3) and *L* + 3 credits.
+these counts at a 61-cycle loop and the test's round trip, full-line writes sustain at least 0.88 of
+32 bytes per cycle, so the counts alone do not promise 0.90 (``make test``, ``test_x1_perf`` and
+``test_x4_perf`` measure 0.889 on the one-port variant and 0.902 on the four-port variant over four
+ports). To reach the ceiling of 0.5 lines per cycle the pools need 0.5 (*L* + 3) and *L* + 3
+credits.
 
 The home's round trip *R*, from get-ownership on the pins to grant on the pins, must stay at or below
 93 cycles on the one-port variant and 88 cycles on the four-port variant, so that the 48 trackers
-cover 0.45 lines per cycle. With the credits of the performance test and a 61-cycle credit loop,
-full-line writes sustained 0.905 at *R* = 93 and 0.898 at 94 on the one-port variant, and 0.913 at
-88 on the four-port variant over four ports. Time that lines of one chain wait for each other counts
-against the same budget.
-
-The figures of the two paragraphs above come from the write-rate tests of ``test_x1_perf`` and
-``test_x4_perf`` run with the round trip, credit loop and credits changed. Those settings are not
-part of ``make test``.
+cover 0.45 lines per cycle. With the credits of the performance test, a 61-cycle credit loop and
+*R* at its bound, full-line writes sustain 0.905 of 32 bytes per cycle on the one-port variant and
+0.913 on the four-port variant over four ports (``make test``, ``test_x1_perf`` and
+``test_x4_perf``). Time that lines of one chain wait for each other counts against the same budget.
 
 A write burst slot is held from the burst's first line until its B enters the port's two-entry
 output buffer, so its number can be used again up to two B responses before their handshake on the

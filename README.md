@@ -101,6 +101,8 @@ same result, on Verilator.
 | Full-line writes, one ID, 60-cycle round trip and credit loop, one-port: sustained after the first 200 lines (first W to last) | 0.90 of 32 B/cycle | 0.978 (0.981) | `make test` (`test_x1_perf`) |
 | The same on the four-port variant over four ports / over two ports | 0.90 of 32 B/cycle | 0.979 (0.990) / 0.978 (0.980) | `make test` (`test_x4_perf`) |
 | Spread of the finish of ports with equal weights and equal work, four / two ports | a few percent (the test allows 3% of the run) | 2.4% / 1.9% | `make test` (`test_x4_perf`) |
+| Full-line writes, one ID, the home's round trip at its bound at the pins (93 cycles one-port / 88 four-port over four ports), 61-cycle credit loop: sustained after the first 200 lines (first W to last) | 0.90 of 32 B/cycle | 0.905 (0.906) / 0.913 (0.923) | `make test` (`test_x1_perf`, `test_x4_perf`) |
+| Full-line writes, one ID, the specification's least credits at a 61-cycle credit loop (29 per REQ class, 58 on DAT out), one-port / four-port over four ports: sustained (first W to last) | 0.88 of 32 B/cycle, as the specification states for these credits | 0.889 (0.899) / 0.902 (0.910) | `make test` (`test_x1_perf`, `test_x4_perf`) |
 | 32-byte writes to consecutive addresses / 64-byte bursts at a 2-byte offset, one ID, through the merge: W beats per cycle after the first quarter (useful bytes of 32 per cycle) | near full rate, read as 0.90 W beats per cycle | 0.643 (0.643), missed / 1.000 (0.669) | `make test` (`test_x1_merge`) |
 | Window change with 48 writes in flight (48 get-ownerships outstanding at `CMD.apply`): one-port with three CPUs on the same lines / one-port / four-port with the other ports running | 2,000 cycles | 340 / 293 / 395 | `make test` (`test_x1_flush`, `test_x1_config`, `test_x4_config`) |
 | Flush with 48 writes and 48 reads in flight, one-port, fabric answers held 300 / 3,000 cycles | 4,000 cycles | 371 / 1,032 | `make test` (`test_x1_flush`) |
@@ -168,6 +170,11 @@ reasoning or a probe.
   into a tail other than the line the intake wrote last, when a row keeps old bytes, still reads the
   write buffer and takes six cycles, so two IDs writing 2-byte-offset bursts in turn reach 0.289 of
   32 bytes per cycle (a probe run of the same test, not part of `make test`).
+- The least credits that the specification states for 0.45 lines per cycle are not sufficient on
+  their own for 0.90 of 32 bytes per cycle. With exactly 29 credits per REQ class and 58 on DAT out
+  at a 61-cycle credit loop, full-line writes on one ID sustain 0.889 on the one-port variant
+  (`test_x1_perf` full_line_write_throughput_at_least_credits, which checks the specification's
+  0.88). The four-port variant over four ports sustains 0.902 with the same credits.
 - A flipped bit in the intake's copy of the tracker index of the line written last would merge
   bytes into the wrong line without a parity error, as for the other tracker-index registers (found
   by reasoning).
