@@ -546,9 +546,8 @@ module ckb_wr
   );
 
   // FAULTS
-  logic trk_lost_busy;
-
-  assign trk_lost_busy = link_lost && (!trk_quiet || !commit_quiet);
+  // A lost link is reported by the fabric port, which can tell a fall of the acknowledge from
+  // the bridge's own drop of its request.
   assign trk_to_ack = trk_to_valid;
   assign slot_to_ack = slot_to_valid && !trk_to_valid;
 
@@ -568,10 +567,7 @@ module ckb_wr
         fault_o[1].code  <= FC_WACK_ERR;
       end
       fault_o[1].index <= rsp_flit_q.txn;
-      if (trk_lost_busy) begin
-        fault_o[2].valid <= 1'b1;
-        fault_o[2].code  <= FC_LINK_LOST;
-      end else if (rsp_bad || grant_unexpected || wack_unexpected) begin
+      if (rsp_bad || grant_unexpected || wack_unexpected) begin
         fault_o[2].valid <= 1'b1;
         fault_o[2].code  <= FC_PROTO;
         fault_o[2].index <= rsp_flit_q.txn;

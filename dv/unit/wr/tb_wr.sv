@@ -1310,22 +1310,20 @@ module tb_wr #(
         snoop_pct = 10;
         num_bursts = 2000;
       end
+      // The fabric port reports a lost link, because only it can tell a fall of the acknowledge
+      // from the bridge's own drop of its request. The engine raises no fault for it.
       "linkdown": begin
         linkdown_at = 2500;
         linkdown_len = 60;
         linkdown_more = 5;
         snoop_pct = 20;
         num_bursts = 800;
-        allowed_faults = (1 << FC_LINK_LOST);
-        required_faults = allowed_faults;
       end
       "linklong": begin
         linkdown_at = 2500;
         linkdown_len = 3000;
         snoop_pct = 20;
         num_bursts = 800;
-        allowed_faults = (1 << FC_LINK_LOST);
-        required_faults = allowed_faults;
       end
       "timeout": begin
         tick_period = 10;
