@@ -257,7 +257,7 @@ names are given without their ``test_`` prefix, and the unit benches by their fo
    * - forced ends and the link restart
      - ``x1_fabric_faults``
      - none
-     - ctrl, wr force, linkdown, linklong
+     - ctrl, wr force, linkdown, linklong, linkflush
    * - register access types, reset values and ``PSLVERR`` (Registers)
      - ``x1_config`` register_reset_values
      - ``x4_config`` register_reset_values

@@ -80,14 +80,23 @@ module ckb_wr
   // Taken through two flops, so the loss reaches every tracker from a register.
   logic link_up_q, link_up_q2;
   logic link_lost;
+  logic link_gone_q;  // from a loss until the link is up again
 
+  // A line that reaches a tracker after the loss pulse must end as well, because no grant comes
+  // back before the link does and the fabric can stay down for good.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      link_up_q  <= 1'b0;
-      link_up_q2 <= 1'b0;
+      link_up_q   <= 1'b0;
+      link_up_q2  <= 1'b0;
+      link_gone_q <= 1'b0;
     end else begin
       link_up_q  <= link_up_i;
       link_up_q2 <= link_up_q;
+      if (link_lost) begin
+        link_gone_q <= 1'b1;
+      end else if (link_up_q) begin
+        link_gone_q <= 1'b0;
+      end
     end
   end
 
@@ -325,6 +334,7 @@ module ckb_wr
       .flush_i           (flush_q),
       .flush_force_i     (flush_force_q),
       .link_lost_i       (link_lost),
+      .link_gone_i       (link_gone_q),
       .tick_i            (tick_i),
       .timeout_limit_i   (timeout_limit_i),
       .to_valid_o        (trk_to_valid),

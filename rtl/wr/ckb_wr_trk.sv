@@ -68,6 +68,7 @@ module ckb_wr_trk
     input logic       flush_i,
     input logic       flush_force_i,
     input logic       link_lost_i,
+    input logic       link_gone_i,  // the link was lost and is not up again
 
     // TIMEOUTS
     input  logic               tick_i,
@@ -108,7 +109,7 @@ module ckb_wr_trk
   logic [NumTrk-1:0] holding;  // requests or holds ownership
 
   for (genvar t = 0; t < NumTrk; t++) begin : g_view
-    assign fail_any[t] = fail_q[t] || flush_i || dom_fail_q[t];
+    assign fail_any[t] = fail_q[t] || flush_i || dom_fail_q[t] || link_gone_i;
     assign busy_o[t] = (state_q[t] != TRK_IDLE);
     assign info_o[t] = info_q[t];
     assign freed_o[t] = done_valid_i && done_end_i && (done_idx_i == TrkIdxW'(t));
@@ -160,7 +161,7 @@ module ckb_wr_trk
       acq_valid_q <= 1'b0;
       acq_flit_q  <= '0;
       acq_apar_q  <= '0;
-    end else if (link_lost_i) begin
+    end else if (link_lost_i || link_gone_i) begin
       acq_valid_q <= 1'b0;
     end else if (acq_take) begin
       acq_valid_q <= 1'b1;

@@ -63,6 +63,9 @@ module tb_wr #(
   int retry_value;
   int wrap_pct;  // a burst of two pieces of one line, as a WRAP burst gives
   int reset_at;  // cycle of a reset in mid-traffic, or 0
+  int flush_lag;  // cycles from a long loss of the link to its flush, or 0
+  int flush_due;
+  int link_up_at;
   bit reset_req;
   bit gen_parked;
   int bursts_lost;
@@ -319,7 +322,8 @@ module tb_wr #(
       binfo.id = id;
       binfo.dom = dom_of(id);
       binfo.resp = AXI_RESP_OKAY;
-      binfo.exposed = 1'b0;
+      // a line that reaches the engine in a flush or while the link is down ends without writing
+      binfo.exposed = flushing || link_down || (int'(now) < link_up_at + 8);
       b_expect[id].push_back(burst);
       if (chance(drop_pct)) begin
         ckb_wline_t w;
@@ -1029,10 +1033,18 @@ module tb_wr #(
         link_up <= 1'b0;
         link_down_until = now + linkdown_len;
         // the fatal fault of a lost link starts a flush, so lines still arriving are dropped
-        if (linkdown_len > 1000) flush <= 1'b1;
+        if ((linkdown_len > 1000) && (flush_lag == 0)) flush <= 1'b1;
+        if (flush_lag != 0) flush_due = now + flush_lag;
         home_link_down();
       end
+      // the flush of a lost link starts some cycles later, and must complete without the link
+      if ((flush_lag != 0) && (int'(now) == flush_due)) begin
+        flushing = 1'b1;
+        flush_started = now;
+        flush <= 1'b1;
+      end
       if (link_down && (int'(now) == link_down_until)) begin
+        if ((flush_lag != 0) && (flush_done_at < 0)) fail("flush not complete without the link");
         // a long loss of the link answers every burst that was open, without the link
         if (linkdown_len > 1000) begin
           for (int i = 0; i < 64; i++) begin
@@ -1048,6 +1060,7 @@ module tb_wr #(
         end
         link_down = 1'b0;
         link_up <= 1'b1;
+        link_up_at = now;
         if (linkdown_len > 1000) flush <= 1'b0;
         if (linkdown_more > 0) begin
           linkdown_more--;
@@ -1176,6 +1189,9 @@ module tb_wr #(
     retry_value = 4;
     wrap_pct = 5;
     reset_at = 0;
+    flush_lag = 0;
+    flush_due = -1;
+    link_up_at = -100;
     allowed_faults = 0;
     required_faults = 0;
     case (test_name)
@@ -1322,6 +1338,14 @@ module tb_wr #(
       "linklong": begin
         linkdown_at = 2500;
         linkdown_len = 3000;
+        snoop_pct = 20;
+        num_bursts = 800;
+      end
+      "linkflush": begin
+        // lines keep reaching trackers between the loss and its flush, and the link stays down
+        linkdown_at = 2500;
+        linkdown_len = 5000;
+        flush_lag = 30;
         snoop_pct = 20;
         num_bursts = 800;
       end
