@@ -197,6 +197,11 @@ Limits of the proofs
 - ``p_retry_bound`` assumes that ``RETRY_MAX`` does not change while lines are in flight.
 - The engine drops a line in its commit pipeline at a link loss only if the link is still down
   when the line is decided. The harness keeps the link down for 8 cycles after a fall.
+- The harness lowers the flush only while no write tracker is busy, as the control unit does,
+  which takes resume only in the safe state and never after a forced end. A flush drops waiting
+  trackers at once without handing their line back to the tracker they waited for, so a flush that
+  ended earlier could let a new line request ownership beside that tracker. The simulator asserts
+  the condition (``a_flush_ends_idle``).
 
 Home node
 ---------

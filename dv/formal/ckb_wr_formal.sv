@@ -189,6 +189,20 @@ module ckb_wr_formal
     assume (!flush_force_i || flush_i);
   end
 
+  // The control unit lowers the flush only in the safe state, and never after a forced end, so
+  // no write tracker is busy then
+  logic flush_q;
+
+  always_ff @(posedge clk_i) begin
+    flush_q <= flush_i;
+  end
+
+  always_comb begin
+    if (rst_ni && flush_q && !flush_i) begin
+      assume (u_wr.trk_busy == '0);
+    end
+  end
+
   // LINE ENTRIES
   // One port, a few IDs and a few line addresses, so that lines and domains meet. Entries of a
   // burst come together and keep the burst's ID.

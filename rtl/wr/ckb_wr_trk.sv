@@ -224,7 +224,11 @@ module ckb_wr_trk
           end
         end
         TRK_WAIT: begin
-          if (wait_over) begin
+          // A flush drops the line at once, because the tracker it waits for may stay parked
+          // until after the flush.
+          if (flush_i) begin
+            state_d[t] = TRK_DEAD;
+          end else if (wait_over) begin
             state_d[t] = fail_any[t] ? TRK_DEAD : TRK_REQ;
           end
         end
@@ -443,6 +447,9 @@ module ckb_wr_trk
   `CKB_ASSERT(a_end_frees, (done_valid_i && done_end_i) |=> (state_q[$past(done_idx_i)
                            ] == TRK_IDLE))
   `CKB_ASSERT(a_quiet_no_owner, quiet_o |-> ((holding & ~parked) == '0))
+  // A flush drops waiting trackers without handing their line's tail back, so it must end only
+  // with every tracker idle, as it does when resume is taken in the safe state.
+  `CKB_ASSERT(a_flush_ends_idle, ($past(flush_i) && !flush_i) |-> (busy_o == '0))
   // tracker indexes stay below the table's depth wherever the value read is used
   `CKB_ASSERT(a_acq_idx_range, acq_take |-> (acq_idx < TrkIdxW'(NumTrk)))
   for (genvar t = 0; t < NumTrk; t++) begin : g_wait_sva

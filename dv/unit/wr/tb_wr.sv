@@ -1349,6 +1349,21 @@ module tb_wr #(
         snoop_pct = 20;
         num_bursts = 800;
       end
+      "waitpark": begin
+        // Two IDs write one line, so the second tracker waits for the first, whose grant comes
+        // long after the forced end. The waiting line must be dropped, so the flush completes.
+        num_bursts = 6;
+        num_ids = 2;
+        line_pool = 1;
+        lines_max = 1;
+        wrap_pct = 0;
+        null_pct = 0;
+        merge_pct = 0;
+        partial_pct = 0;
+        grant_extra = 6000;
+        flush_at = 600;
+        force_after = 100;
+      end
       "timeout": begin
         tick_period = 10;
         slow_grant_at = 30;
