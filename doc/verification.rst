@@ -253,7 +253,7 @@ names are given without their ``test_`` prefix, and the unit benches by their fo
      - ``x4_reset`` flush_under_traffic_and_resume, ``x4_safety``
        flush_with_writes_in_flight_and_snoops and flush_with_masters_stalled, ``x4_corner``
        apply_during_flush
-     - ctrl, wr flush, force, waitpark
+     - ctrl, wr flush, force, waitpark, forcerel, forcedat
    * - forced ends and the link restart
      - ``x1_fabric_faults``
      - none

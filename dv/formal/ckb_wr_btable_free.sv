@@ -21,6 +21,7 @@ module ckb_wr_btable
     input  logic                                wack_err_i,
     output logic                                wack_unexpected_o,
     input  logic                                force_i,
+    input  logic                                out_busy_i,
     output logic          [       NumPorts-1:0] b_valid_o,
     input  logic          [       NumPorts-1:0] b_ready_i,
     output logic          [         AxiIdW-1:0] b_id_o           [NumPorts],

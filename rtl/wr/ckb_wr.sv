@@ -370,6 +370,7 @@ module ckb_wr
   logic [TrkIdxW-1:0] par_fault_idx;
   logic wack_taken, wack_clear;
   logic commit_quiet;
+  logic out_busy;
 
   ckb_wr_commit #(
       .NumPorts(NumPorts),
@@ -418,7 +419,8 @@ module ckb_wr
       .wack_clear_i   (wack_clear),
       .link_up_i      (link_up_q),
       .link_lost_i    (link_lost),
-      .quiet_o        (commit_quiet)
+      .quiet_o        (commit_quiet),
+      .out_busy_o     (out_busy)
   );
 
   // A line's outcome reaches the burst table and the failed domains a cycle later. The next
@@ -542,6 +544,7 @@ module ckb_wr
       .wack_err_i       (rsp_flit_q.err),
       .wack_unexpected_o(wack_unexpected),
       .force_i          (wack_clear),
+      .out_busy_i       (out_busy),
       .b_valid_o        (b_valid_o),
       .b_ready_i        (b_ready_i),
       .b_id_o           (b_id_o),

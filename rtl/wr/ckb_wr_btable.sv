@@ -24,6 +24,7 @@ module ckb_wr_btable
     input  logic               wack_err_i,
     output logic               wack_unexpected_o,
     input  logic               force_i,
+    input  logic               out_busy_i,  // a write-line or data beat still in the engine
 
     // B PER PORT
     output logic      [NumPorts-1:0] b_valid_o,
@@ -61,6 +62,7 @@ module ckb_wr_btable
   logic [DomW-1:0] mw_dom_q[NumSlots];
   logic [SeqW-1:0] mw_key_q[NumSlots];  // line tag, then write-line sequence number
   logic [NumSlots-1:0] mw_sent_q;  // the merged line has left as a write-line
+  logic [NumSlots-1:0] drain_q;  // ended by force, waits for its write-lines to leave
   logic [CntW-1:0] open_q[NumSlots];
   logic [CntW-1:0] wacks_q[NumSlots];
   logic [SlotIdxW-1:0] pred_q[NumSlots];
@@ -158,6 +160,7 @@ module ckb_wr_btable
         mw_dom_q[s] <= '0;
         mw_key_q[s] <= '0;
         mw_sent_q[s] <= 1'b0;
+        drain_q[s] <= 1'b0;
         open_q[s] <= '0;
         wacks_q[s] <= '0;
         age_q[s] <= '0;
@@ -177,6 +180,7 @@ module ckb_wr_btable
           open_q[s] <= CntW'(evt_i.open_line);
           wacks_q[s] <= '0;
           mw_q[s] <= 1'b0;
+          drain_q[s] <= 1'b0;
         end else begin
           if (freed[s]) begin
             busy_q[s] <= 1'b0;
@@ -197,6 +201,14 @@ module ckb_wr_btable
             wacks_q[s] <= '0;
           end else begin
             wacks_q[s] <= wacks_q[s] + CntW'(end_hit && line_end_i.written) - CntW'(wack_hit);
+          end
+          // A write-ack ended by force may belong to a write-line that has not left yet. The B
+          // then waits until the engine has sent every write-line and data beat, so that no
+          // write becomes visible after its burst was answered.
+          if (force_i && ((wacks_q[s] != '0) || (end_hit && line_end_i.written) || mw_q[s])) begin
+            drain_q[s] <= 1'b1;
+          end else if (!out_busy_i) begin
+            drain_q[s] <= 1'b0;
           end
           if (old_hit) begin
             mw_q[s] <= 1'b1;
@@ -240,7 +252,8 @@ module ckb_wr_btable
       if (!rst_ni) begin
         done_q[s] <= 1'b0;
       end else begin
-        done_q[s] <= busy_q[s] && last_q[s] && !mw_q[s] && (open_q[s] == '0) && (wacks_q[s] == '0);
+        done_q[s] <= busy_q[s] && last_q[s] && !mw_q[s] && (open_q[s] == '0) &&
+            (wacks_q[s] == '0) && !drain_q[s];
       end
     end
   end

@@ -62,7 +62,8 @@ module ckb_wr_commit
 
     input  logic link_up_i,
     input  logic link_lost_i,
-    output logic quiet_o
+    output logic quiet_o,
+    output logic out_busy_o  // a write in the pipeline or a flit in the out queues
 );
 
   localparam int unsigned RelDepth = 4;
@@ -524,6 +525,21 @@ module ckb_wr_commit
   end
 
   assign quiet_o = !a_q.valid && !b_q.valid && !rel_valid_o && !dat_pop_valid && (wack_out_q == '0);
+
+  // OUTBOUND WRITES
+  // Registered, so it lags a cycle. A write decided in one cycle is counted from the next one on,
+  // first in the pipeline and then in its queue, so the flag never drops between the two.
+  logic out_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_busy_q <= 1'b0;
+    end else begin
+      out_busy_q <= (pipe_writes != '0) || rel_valid_o || dat_pop_valid;
+    end
+  end
+
+  assign out_busy_o = out_busy_q;
 
   // ASSERTIONS
   `include "ckb_assert.svh"

@@ -66,6 +66,10 @@ module tb_wr #(
   int flush_lag;  // cycles from a long loss of the link to its flush, or 0
   int flush_due;
   int link_up_at;
+  int rel_hold_from;  // release-class credits are held back in this window, or 0
+  int rel_hold_to;
+  int dat_hold_from;  // DAT out credits are held back in this window, or 0
+  int dat_hold_to;
   bit reset_req;
   bit gen_parked;
   int bursts_lost;
@@ -740,7 +744,8 @@ module tb_wr #(
           fail("release channel carries another op");
         end
       end
-      rel_ready <= chance(rel_ready_pct) && (rel_credit > 1) && !link_down;
+      rel_ready <= chance(rel_ready_pct) && (rel_credit > 1) && !link_down &&
+          !((int'(now) >= rel_hold_from) && (int'(now) < rel_hold_to));
 
       // DATA OUT
       if (dato_valid && dato_ready && !link_down) begin
@@ -762,7 +767,8 @@ module tb_wr #(
           beat0_held = 1'b0;
         end
       end
-      dato_ready <= chance(dat_ready_pct) && (dat_credit > 1) && !link_down;
+      dato_ready <= chance(dat_ready_pct) && (dat_credit > 1) && !link_down &&
+          !((int'(now) >= dat_hold_from) && (int'(now) < dat_hold_to));
 
       // pair write-lines with their data in order
       if ((wl_q.size() != 0) && (beat_data_q.size() != 0)) begin
@@ -1192,6 +1198,10 @@ module tb_wr #(
     flush_lag = 0;
     flush_due = -1;
     link_up_at = -100;
+    rel_hold_from = 0;
+    rel_hold_to = 0;
+    dat_hold_from = 0;
+    dat_hold_to = 0;
     allowed_faults = 0;
     required_faults = 0;
     case (test_name)
@@ -1363,6 +1373,22 @@ module tb_wr #(
         grant_extra = 6000;
         flush_at = 600;
         force_after = 100;
+      end
+      "forcerel", "forcedat": begin
+        // Credits are held back across the forced end, so written lines wait in the out queues.
+        // Their bursts must not be answered before the lines have left.
+        flush_at = 3000;
+        force_after = 60;
+        snoop_pct = 10;
+        num_bursts = 2000;
+        pending_bound = 800;  // a promised release waits for the credits too
+        if (test_name == "forcerel") begin
+          rel_hold_from = 2970;
+          rel_hold_to   = 3400;
+        end else begin
+          dat_hold_from = 2970;
+          dat_hold_to   = 3400;
+        end
       end
       "timeout": begin
         tick_period = 10;
