@@ -1171,9 +1171,9 @@ A fatal fault or ``CMD.flush`` starts a flush:
 3. Snoops are answered throughout.
 4. After ``FLUSH_LIMIT`` cycles (reset 1,024) a write-ack or read data still outstanding is ended by
    force and its late arrival is dropped. A tracker whose get-ownership is still outstanding is parked
-   with its line address, and a late grant to it is answered with a release. Reaching the limit is a
-   forced end, so the link restart after the flush clears the parked lines at the home and frees the
-   parked trackers.
+   with its line address, and a late grant to it is answered with a release unless the grant carries
+   error status. Reaching the limit is a forced end, so the link restart after the flush clears the
+   parked lines at the home and frees the parked trackers.
 5. Every affected burst is answered SLVERR unless all its lines were written and acknowledged.
 
 The flush limit is counted from the cycle the bridge enters the flush, and a limit of zero forces the

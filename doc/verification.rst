@@ -222,7 +222,7 @@ names are given without their ``test_`` prefix, and the unit benches by their fo
      - ``x1_errors``, ``x1_inject``, ``x1_fabric_faults``
      - ``x4_inject``, ``x4_corner`` w_parity_after_committed_lines, ``x4_safety``
        fatal_control_parity_on_one_port
-     - safety, fe, fab, rd, wr faults
+     - safety, fe, fab, rd, wr faults, granterr
    * - timeouts and the ordering watchdog
      - ``x1_inject`` points 13 and 14, ``x1_fabric_faults``
        write_acks_out_of_order_trip_the_watchdog
@@ -257,7 +257,7 @@ names are given without their ``test_`` prefix, and the unit benches by their fo
    * - forced ends and the link restart
      - ``x1_fabric_faults``
      - none
-     - ctrl, wr force, linkdown, linklong, linkflush
+     - ctrl, wr force, forceerr, linkdown, linklong, linkflush
    * - register access types, reset values and ``PSLVERR`` (Registers)
      - ``x1_config`` register_reset_values
      - ``x4_config`` register_reset_values

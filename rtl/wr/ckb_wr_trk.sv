@@ -194,9 +194,10 @@ module ckb_wr_trk
 
     // Snoop outcome on the state after this cycle's grant
     assign granted_now = grant_hit && ((state_q[t] == TRK_ACQ) || (state_q[t] == TRK_PARK));
-    assign own_after = (state_q[t] == TRK_OWN) || granted_now;
+    // a grant with error status gives no ownership
+    assign own_after = (state_q[t] == TRK_OWN) || (granted_now && !grant_err_i);
     assign endable_after = head_i[t] || fail_any[t] || give_up_q[t] ||
-        (granted_now && (snoop_seen_q[t] || grant_err_i || (state_q[t] == TRK_PARK)));
+        (granted_now && (snoop_seen_q[t] || (state_q[t] == TRK_PARK)));
     assign hit_now = snp_hit_i[t] && !link_lost_i;
     // An owned head answers PENDING even while a merge is under way, so a stream of merges
     // and snoops can never give up the head again and again.
@@ -241,9 +242,12 @@ module ckb_wr_trk
           end
         end
         TRK_ACQ: begin
-          if (grant_hit) begin
+          if (grant_hit && grant_err_i) begin
+            state_d[t] = TRK_DEAD;
+            fail_d[t]  = 1'b1;
+          end else if (grant_hit) begin
             state_d[t] = TRK_OWN;
-            if (grant_err_i || fail_any[t]) begin
+            if (fail_any[t]) begin
               fail_d[t] = 1'b1;
             end else if (snoop_seen_q[t]) begin
               // the line was asked for before the grant came, so it must go at once
@@ -281,7 +285,7 @@ module ckb_wr_trk
         end
         TRK_PARK: begin
           if (grant_hit) begin
-            state_d[t] = TRK_OWN;
+            state_d[t] = grant_err_i ? TRK_DEAD : TRK_OWN;
             fail_d[t]  = 1'b1;
           end
         end
@@ -301,7 +305,7 @@ module ckb_wr_trk
           must_end_d[t] = 1'b0;
           snoop_seen_d[t] = 1'b0;
           retry_d[t] = (retry_q[t] == 4'hF) ? retry_q[t] : retry_q[t] + 1'b1;
-          if (granted_now && (grant_err_i || fail_any[t])) begin
+          if (granted_now && fail_any[t]) begin
             fail_d[t] = 1'b1;
           end
         end else begin

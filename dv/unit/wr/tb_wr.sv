@@ -70,6 +70,7 @@ module tb_wr #(
   int rel_hold_to;
   int dat_hold_from;  // DAT out credits are held back in this window, or 0
   int dat_hold_to;
+  int flush_grant_err_pct;  // grant_err_pct from the flush on
   bit reset_req;
   bit gen_parked;
   int bursts_lost;
@@ -702,7 +703,9 @@ module tb_wr #(
           r.flit = '0;
           r.flit.op = OP_GRANT;
           if (chance(grant_err_pct)) begin
+            // an error grant gives no ownership, so the bridge must send nothing more for it
             r.flit.err = 1'b1;
+            owner[line] = OWN_NONE;
             expose_line(line);
           end
           r.flit.txn  = getown_q[k].txn;
@@ -1021,6 +1024,7 @@ module tb_wr #(
         flush_started = now;
         flush <= 1'b1;
         expose_all();
+        if (flush_grant_err_pct != 0) grant_err_pct = flush_grant_err_pct;
       end
       if ((flush_at != 0) && (force_after != 0) && (int'(now) == flush_at + force_after)) begin
         flush_force <= 1'b1;
@@ -1202,6 +1206,7 @@ module tb_wr #(
     rel_hold_to = 0;
     dat_hold_from = 0;
     dat_hold_to = 0;
+    flush_grant_err_pct = 0;
     allowed_faults = 0;
     required_faults = 0;
     case (test_name)
@@ -1389,6 +1394,24 @@ module tb_wr #(
           dat_hold_from = 2970;
           dat_hold_to   = 3400;
         end
+      end
+      "forceerr": begin
+        // late grants to parked trackers, all with error status
+        flush_at = 3000;
+        force_after = 300;
+        stall_grants = 1200;
+        snoop_pct = 10;
+        num_bursts = 2000;
+        flush_grant_err_pct = 100;
+        allowed_faults = (1 << FC_GRANT_ERR);
+        required_faults = allowed_faults;
+      end
+      "granterr": begin
+        grant_err_pct = 20;
+        snoop_pct = 40;
+        num_ids = 8;
+        allowed_faults = (1 << FC_GRANT_ERR);
+        required_faults = allowed_faults;
       end
       "timeout": begin
         tick_period = 10;
