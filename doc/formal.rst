@@ -148,7 +148,8 @@ limit is 900 seconds.
      - pass
      - 485 s
    * - ``p_retry_bound``
-     - A line issues at most ``RETRY_MAX + 1`` get-ownerships.
+     - A line issues at most ``RETRY_MAX + 1`` get-ownerships, with the largest ``RETRY_MAX`` since
+       its first one was decided.
      - ``retry``
      - bounded, 24 cycles
      - pass
@@ -194,7 +195,9 @@ Limits of the proofs
   flush runs. A merge that writes two rows or reads the buffer makes its tracker not ready while
   it runs. The intake gives no merge to a tail that commit could select, so one-cycle merges
   cannot hold a ready tail back.
-- ``p_retry_bound`` assumes that ``RETRY_MAX`` does not change while lines are in flight.
+- The harness holds ``RETRY_MAX`` still, so the proof of ``p_retry_bound`` does not cover a change
+  while lines are in flight. The write engine's unit test ``retryswap`` checks the property in the
+  simulator while ``RETRY_MAX`` drops and rises again.
 - The engine drops a line in its commit pipeline at a link loss only if the link is still down
   when the line is decided. The harness keeps the link down for 8 cycles after a fall.
 - The harness lowers the flush only while no write tracker is busy, as the control unit does,

@@ -217,7 +217,7 @@ names are given without their ``test_`` prefix, and the unit benches by their fo
    * - snoop answers, the 6-cycle limit and the retry bound (Snoops)
      - ``x1_fabric``
      - ``x4_corner`` steal_behind_older_write, retry_bound_under_repeated_steals
-     - wr snoop, retry, retry0
+     - wr snoop, retry, retry0, retryswap
    * - fault codes, their actions and the 16-cycle limit (Errors and safety)
      - ``x1_errors``, ``x1_inject``, ``x1_fabric_faults``
      - ``x4_inject``, ``x4_corner`` w_parity_after_committed_lines, ``x4_safety``

@@ -388,9 +388,48 @@ module ckb_wr_props
   localparam int unsigned WaitLimit = CommitBound;
 `endif
 
+  // A line issues at most RETRY_MAX + 1 get-ownerships, with the largest RETRY_MAX since its
+  // first one was decided. That decision saw the value of two cycles before the flit is offered.
+  logic [3:0] retry_max_p1_q, retry_max_p2_q;
+  logic acq_held_q;  // the get-ownership on offer is still the one of the cycle before
+  logic acq_new;
+  logic [3:0] retry_max_then;
+
+  assign acq_new = acq_valid_i && !acq_held_q;
+  assign retry_max_then = (retry_max_p1_q > retry_max_p2_q) ? retry_max_p1_q : retry_max_p2_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retry_max_p1_q <= '0;
+      retry_max_p2_q <= '0;
+      acq_held_q <= 1'b0;
+    end else begin
+      retry_max_p1_q <= retry_max_i;
+      retry_max_p2_q <= retry_max_p1_q;
+      acq_held_q <= acq_valid_i && !acq_ready_i && !link_lost_i;
+    end
+  end
+
   for (genvar t = 0; t < NumTrk; t++) begin : g_progress
+    logic asked_q;
+    logic [3:0] retry_top_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        asked_q <= 1'b0;
+        retry_top_q <= '0;
+      end else if (alloc_valid_i && (alloc_idx_i == TrkIdxW'(t))) begin
+        asked_q <= 1'b0;
+      end else if (acq_new && (acq_trk == TrkIdxW'(t)) && !asked_q) begin
+        asked_q <= 1'b1;
+        retry_top_q <= (retry_max_i > retry_max_then) ? retry_max_i : retry_max_then;
+      end else if (retry_max_i > retry_top_q) begin
+        retry_top_q <= retry_max_i;
+      end
+    end
+
     `CKB_PROP(p_commit_bound, 1'b1, wait_q[t] < 8'(WaitLimit))
-    `CKB_PROP(p_retry_bound, live_q[t], requests_q[t] <= ({1'b0, retry_max_i} + 5'd1))
+    `CKB_PROP(p_retry_bound, live_q[t], requests_q[t] <= ({1'b0, retry_top_q} + 5'd1))
   end
 
 `undef CKB_PROP

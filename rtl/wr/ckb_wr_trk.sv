@@ -475,20 +475,44 @@ module ckb_wr_trk
   end
   `CKB_ASSERT(a_one_owner_per_line, !line_clash)
 
-  // every write completes after at most RETRY_MAX + 1 grants
+  // Every write completes after at most RETRY_MAX + 1 grants, with the largest RETRY_MAX since
+  // its first get-ownership was issued. That issue saw the value of the cycle before.
+  logic [3:0] retry_max_past_q;
   logic [4:0] grants_q[NumTrk];
+  logic [3:0] retry_top_q[NumTrk];
+  logic [NumTrk-1:0] asked_q;
   logic [NumTrk-1:0] grant_over;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retry_max_past_q <= '0;
+    end else begin
+      retry_max_past_q <= retry_max_i;
+    end
+  end
+
   for (genvar t = 0; t < NumTrk; t++) begin : g_grant_count
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         grants_q[t] <= '0;
+        retry_top_q[t] <= '0;
+        asked_q[t] <= 1'b0;
       end else if (alloc_valid_i && (alloc_idx_i == TrkIdxW'(t))) begin
         grants_q[t] <= '0;
-      end else if (grant_valid_i && (grant_idx_i == TrkIdxW'(t)) && (state_q[t] == TRK_ACQ)) begin
-        grants_q[t] <= grants_q[t] + 1'b1;
+        asked_q[t]  <= 1'b0;
+      end else begin
+        if (grant_valid_i && (grant_idx_i == TrkIdxW'(t)) && (state_q[t] == TRK_ACQ)) begin
+          grants_q[t] <= grants_q[t] + 1'b1;
+        end
+        if (acq_take && acq_onehot[t] && !asked_q[t]) begin
+          asked_q[t] <= 1'b1;
+          retry_top_q[t] <= (retry_max_i > retry_max_past_q) ? retry_max_i : retry_max_past_q;
+        end else if (retry_max_i > retry_top_q[t]) begin
+          retry_top_q[t] <= retry_max_i;
+        end
       end
     end
-    assign grant_over[t] = (grants_q[t] > ({1'b0, retry_max_i} + 5'd1));
+    assign grant_over[t] = (grants_q[t] > ({1'b0, retry_top_q[t]} + 5'd1));
   end
   `CKB_ASSERT(a_retry_bound, grant_over == '0)
 `endif

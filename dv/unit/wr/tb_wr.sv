@@ -71,6 +71,7 @@ module tb_wr #(
   int dat_hold_from;  // DAT out credits are held back in this window, or 0
   int dat_hold_to;
   int flush_grant_err_pct;  // grant_err_pct from the flush on
+  int retry_swap;  // RETRY_MAX drops to 0, 1 or 2 and back at this period, or 0
   bit reset_req;
   bit gen_parked;
   int bursts_lost;
@@ -1110,6 +1111,9 @@ module tb_wr #(
         end
       end
       if (obs_b.valid) obs_count++;
+      if ((retry_swap != 0) && ((now % retry_swap) == 0)) begin
+        retry_max <= ((now / retry_swap) % 2 == 1) ? 4'($urandom_range(2)) : 4'(retry_value);
+      end
     end
   end
 
@@ -1207,6 +1211,7 @@ module tb_wr #(
     dat_hold_from = 0;
     dat_hold_to = 0;
     flush_grant_err_pct = 0;
+    retry_swap = 0;
     allowed_faults = 0;
     required_faults = 0;
     case (test_name)
@@ -1412,6 +1417,16 @@ module tb_wr #(
         num_ids = 8;
         allowed_faults = (1 << FC_GRANT_ERR);
         required_faults = allowed_faults;
+      end
+      "retryswap": begin
+        // RETRY_MAX 8, lowered to 0, 1 or 2 and raised again while lines retry under snoops
+        retry_value = 8;
+        retry_swap = 700;
+        snoop_pct = 70;
+        num_ids = 2;
+        line_pool = 8;
+        grant_lat_max = 150;
+        num_bursts = 1000;
       end
       "timeout": begin
         tick_period = 10;
