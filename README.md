@@ -203,7 +203,7 @@ reasoning or a probe.
   bridge. It sees a line only when the line leaves, and lines that end unwritten never reach the
   fabric, so a burst's remaining lines cannot be counted at the boundaries it watches. After a
   forced end the write engine no longer reports write-acks to unknown slots as protocol faults, and
-  a lost link is reported by both the fabric port and the write engine.
+  a lost link is reported by the fabric port alone.
 - The write checker counts a line as written when a later line of its domain, merged into the same
   write-line, covers all of its bytes, and its order check skips a line that the home answered with
   error status, so only the directed tests catch a later line of that domain applied after it. The
@@ -214,8 +214,10 @@ reasoning or a probe.
   and the assertions run in every simulation (see the synthesis notes below).
 - The formal proofs run at the full 96 burst slots and 64 domains, because those sizes are package
   constants, and use only two domains and four lines. Ten of the thirteen properties are bounded (12
-  to 30 cycles). The harness allows a failed-domain clear only while the engine is idle and assumes
-  a lost link stays down for at least 8 cycles, which was not checked against the link bring-up.
+  to 30 cycles). The harness allows a failed-domain clear only while the engine is idle, lowers the
+  flush only while no write tracker is busy, as the control unit does, and assumes a lost link stays
+  down for at least 8 cycles, which was not checked against the link bring-up. `RETRY_MAX` is held
+  still, so the retry bound is proved for a constant value only.
 - `make formal` runs three SymbiYosys runs side by side (the write engine's nine tasks, the lock
   unit's seven and the scheduler's four), each with as many jobs as the machine has cores. A task's 900 s limit runs while it waits for a job, so on a machine with few cores the
   longest tasks (owner about 480 s and commit about 360 s on 8 cores) could time out. Separate runs
