@@ -433,13 +433,11 @@ class BridgeModel:
             return expect
         attr_error = bool(addr_par_bytes) or bool(set(ctl_par_bytes) - FATAL_CTL_BYTES)
         if translated is None or attr_error:
+            # Address and attribute parity rank above a window miss, and an AW reports one fault
             expect.performed = False
-            expect.resp = {DECERR} if translated is None else {SLVERR}
-            if attr_error:
-                expect.faults.append(FC_AW_ADDR_PAR)
-            if translated is None:
-                expect.faults.append(FC_WIN_MISS)
-            expect.note = "window miss" if translated is None else "AW parity"
+            expect.resp = {SLVERR} if attr_error else {DECERR}
+            expect.faults.append(FC_AW_ADDR_PAR if attr_error else FC_WIN_MISS)
+            expect.note = "AW parity" if attr_error else "window miss"
             if translated is None and not attr_error and not supported:
                 self._miss_with_shape(expect)
             self._drop(expect)
@@ -580,15 +578,15 @@ class BridgeModel:
             if self.state != STATE_RUN:
                 expect.resp = {SLVERR}
                 expect.note = "safe state" if self.state == STATE_SAFE else "flush"
-            elif translated is None and not attr_error and not supported:
+            elif attr_error:
+                expect.resp = {SLVERR}
+                expect.note = "AR parity"
+            elif translated is None and not supported:
                 self._miss_with_shape(expect)
             elif translated is None:
                 expect.resp = {DECERR}
                 expect.faults.append(FC_WIN_MISS)
                 expect.note = "window miss"
-            elif attr_error:
-                expect.resp = {SLVERR}
-                expect.note = "AR parity"
             else:
                 expect.resp = {SLVERR}
                 expect.note = "shape not performed"

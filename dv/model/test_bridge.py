@@ -169,3 +169,16 @@ def test_write_ack_error_refuses_the_ordered_domain():
     assert model.refused == {0x25, 0x20} and len(relaxed.lines) == 3
     model.link_down()
     assert not model.refused
+
+
+def test_address_parity_ranks_above_a_window_miss():
+    model = bm.BridgeModel()
+    model.set_window(0, 0, bm.Window(en=True, size_log2=32, base=0, target=0))
+    model.apply()
+    line = dict(addr=0x5_0000_0000, length=2, size=5, burst=bm.INCR)
+    write = model.write(0, 1, wdata=[(0, 0xFFFFFFFF)] * 2, addr_par_bytes=(4,), **line)
+    assert write.resp == {bm.SLVERR} and write.faults == [bm.FC_AW_ADDR_PAR] and not write.lines
+    read = model.read(0, 1, addr_par_bytes=(4,), **line)
+    assert read.resp == {bm.SLVERR} and read.faults == [bm.FC_AR_ADDR_PAR] and read.zero_data
+    miss = model.read(0, 2, **line)
+    assert miss.resp == {bm.DECERR} and miss.faults == [bm.FC_WIN_MISS]
