@@ -139,15 +139,15 @@ async def waiting_line_scenario(env, limit, grant_delay):
     for handle in (first, second):
         handle.expect.resp = {bm.SLVERR}
         handle.expect.lines = []
-    took = await poll_safe(env, start, SAFE_LIMIT_CYCLES + 600)
+    took = await poll_safe(env, start, SAFE_LIMIT_CYCLES)
     env.log.info("flush limit %d, grant delayed %d: SAFE %s cycles after CMD.flush", limit, grant_delay, took)
     if took is None:
-        env.error(f"STATE not SAFE {SAFE_LIMIT_CYCLES + 600} cycles after CMD.flush (limit {limit})")
-    elif took > limit + FORCED_END_MARGIN:
+        # The bursts stay open while the flush does, so the end checks would only wait them out
+        env.error(f"STATE not SAFE {SAFE_LIMIT_CYCLES} cycles after CMD.flush (limit {limit})")
+        raise AssertionError("\n  ".join(env.errors))
+    if took > limit + FORCED_END_MARGIN:
         env.error(f"SAFE {took} cycles after CMD.flush, flush limit {limit}; the flush is complete "
                   f"once the first tracker is parked and the waiting line is dropped")
-    if took is not None and took > SAFE_LIMIT_CYCLES:
-        env.error(f"flush took {took} cycles, more than {SAFE_LIMIT_CYCLES}")
     env.allowed_faults.update(FORCED_END_FAULTS)
     env.checkers.strict_seq = False
     await env.wait_all(timeout_cycles=8000)

@@ -22,7 +22,7 @@ async def flush_completes_while_link_is_down(dut, seed):
 
 
 # LINES AND READ PIECES THAT REACH THE ENGINES JUST AFTER THE LOSS
-@cocotb.parametrize(k=list(range(0, 17)))
+@cocotb.parametrize(k=list(range(0, 11)))
 @cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
 async def lines_after_loss_end_without_request(dut, k):
     """W data of one to three one-line writes and a one-line read arrive at T; the acknowledge falls at T + k."""

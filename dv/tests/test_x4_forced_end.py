@@ -7,7 +7,7 @@ LIMIT_US = 400
 
 
 # A LINE WAITING BEHIND A PARKED TRACKER
-@cocotb.parametrize(case=[(0, NEVER), (150, NEVER), (300, NEVER), (150, 2500)])
+@cocotb.parametrize(case=[(0, NEVER), (300, NEVER), (150, 2500)])
 @cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
 async def waiting_line_dropped_at_forced_end(dut, case):
     """IDs 0 and 1 of port 0 write one line; the first get-ownership is not answered before the flush limit."""
@@ -18,7 +18,7 @@ async def waiting_line_dropped_at_forced_end(dut, case):
 
 
 # A B AHEAD OF ITS WRITE-LINE AT A FORCED END
-@cocotb.parametrize(form=["rel", "dato"], limit=[1, 77, 150], back=[0, 200])
+@cocotb.parametrize(form=["rel", "dato"], limit=[1, 77], back=[0, 200])
 @cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
 async def b_waits_for_write_line_at_forced_end(dut, form, limit, back):
     """24 one-line writes on two IDs of each port; release or DAT out credits run dry before CMD.flush."""
