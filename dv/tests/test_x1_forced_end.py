@@ -4,7 +4,7 @@ from cocotb.triggers import ClockCycles
 from dv.env.env import X1Env
 from dv.env.fabric import FlitLog
 from dv.model import bridge as bm
-from dv.model.flit import OP_GET_OWN, OP_GRANT, OP_RELEASE
+from dv.model.flit import OP_GET_OWN, OP_GRANT
 from dv.tests.flush_common import (
     NEVER,
     SAFE_LIMIT_CYCLES,
@@ -114,5 +114,3 @@ async def late_grant_raises_no_link_fault(dut, offset):
     env.allowed_faults.update({19, 20, 21})
     env.checkers.strict_seq = False
     await env.finish(check_status=False)
-    released = {msg.line for _, msg in flits.messages("req", OP_RELEASE)}
-    dut._log.info("releases sent for %s", sorted(hex(line) for line in released))
