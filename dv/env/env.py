@@ -730,7 +730,8 @@ class X1Env:
                 self.expect_fault(code, self.cycle)
         if not expect.fatal:
             self.checkers.write(self.cycle, 0, expect.awid, expect.addr, expect.length - 1,
-                                expect.size, expect.burst, expect.wdata, expect.dmode)
+                                expect.size, expect.burst, expect.wdata, expect.dmode,
+                                addr_parity=bm.FC_AW_ADDR_PAR in expect.faults)
 
     def _on_w(self):
         index = self.w_seen

@@ -447,7 +447,7 @@ class X4Env(x1.X1Env):
         if not expect.fatal:
             self.checkers.write(self.cycle, side.index, expect.awid, expect.addr,
                                 expect.length - 1, expect.size, expect.burst, expect.wdata,
-                                expect.dmode)
+                                expect.dmode, addr_parity=bm.FC_AW_ADDR_PAR in expect.faults)
 
     def _on_w_port(self, side):
         index = side.w_seen

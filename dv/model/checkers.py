@@ -105,6 +105,7 @@ class Burst:
         self.bresp = None
         self.b_cycle = None
         self.abandoned = False
+        self.refused = False
 
     def __repr__(self):
         return f"write #{self.order} port {self.port} ID {self.awid} addr {self.addr:#x} (AW cycle {self.cycle})"
@@ -142,15 +143,20 @@ class WriteCheckers:
         home.on_write.append(self._on_write)
 
     # AXI SIDE
-    def write(self, cycle, port, awid, addr, awlen, awsize, awburst, beats, mode):
-        """Registers a write burst at its AW handshake; call in AW handshake order per port."""
+    def write(self, cycle, port, awid, addr, awlen, awsize, awburst, beats, mode, addr_parity=False):
+        """Registers a write burst at its AW handshake; call in AW handshake order per port.
+
+        A burst with an address or attribute parity error is answered SLVERR, also when its
+        address misses every window."""
         target = addr if self.translate is None else self.translate(port, addr)
         key = None
         if mode == DMODE_PER_ID:
             key = ("id", port, awid, self.epoch)
         elif mode == DMODE_PER_PORT:
             key = ("port", port, self.epoch)
-        burst = Burst(len(self.bursts), cycle, port, awid, addr, awlen, mode, key, target is None)
+        burst = Burst(len(self.bursts), cycle, port, awid, addr, awlen, mode, key,
+                      target is None and not addr_parity)
+        burst.refused = addr_parity
         self.bursts.append(burst)
         self.open_bursts[(port, awid)].append(burst)
         if target is not None:
@@ -182,6 +188,8 @@ class WriteCheckers:
             return burst
         if burst.decerr and bresp != RESP_DECERR:
             self._error(cycle, f"{burst} missed every window but got BRESP {bresp}, DECERR expected")
+        if burst.refused and bresp != RESP_SLVERR:
+            self._error(cycle, f"{burst} had an address parity error but got BRESP {bresp}, SLVERR expected")
         if bresp not in (RESP_OKAY, RESP_EXOKAY):
             return burst
         for piece in burst.pieces:
