@@ -1170,10 +1170,11 @@ A fatal fault or ``CMD.flush`` starts a flush:
    for credits are never ended by force.
 3. Snoops are answered throughout.
 4. After ``FLUSH_LIMIT`` cycles (reset 1,024) a write-ack or read data still outstanding is ended by
-   force and its late arrival is dropped. A tracker whose get-ownership is still outstanding is parked
-   with its line address, and a late grant to it is answered with a release unless the grant carries
-   error status. Reaching the limit is a forced end, so the link restart after the flush clears the
-   parked lines at the home and frees the parked trackers.
+   force and its late arrival is dropped. A burst whose write-lines or data beats have not all left
+   the bridge by then gets its B only once they have. A tracker whose get-ownership is still
+   outstanding is parked with its line address, and a late grant to it is answered with a release
+   unless the grant carries error status. Reaching the limit is a forced end, so the link restart
+   after the flush clears the parked lines at the home and frees the parked trackers.
 5. Every affected burst is answered SLVERR unless all its lines were written and acknowledged.
 
 The flush limit is counted from the cycle the bridge enters the flush, and a limit of zero forces the
@@ -1197,8 +1198,9 @@ reset then leaves the safe state.
 
 If the fabric's acknowledge falls while trackers are busy, every tracker ends at once without sending
 releases or write-lines, because the home clears the bridge's ownership under H8 and no credit would
-come back. Their bursts and read pieces are answered SLVERR, the ordered domains of those lines are
-marked failed, and write-acks still outstanding are ended with SLVERR. This is a fatal link fault with a forced
+come back. Lines and read pieces that reach the engines after the fall end in the same way, without
+a get-ownership or read-once. Their bursts and read pieces are answered SLVERR, the ordered domains
+of those lines are marked failed, and write-acks still outstanding are ended with SLVERR. This is a fatal link fault with a forced
 end.
 
 Reset of one side
