@@ -686,10 +686,16 @@ in arrival order.
    * - ``test_hn_regs``
      - reset values, strobes, ``PSLVERR``, counters, offline, range and lock window, tracker caps,
        the C header against the map
-   * - ``test_hn_boundary``
-     - the SRSP and DAT in credits of a flit or beat dropped for its header parity and of a good
-       snoop response, a ``FAULT_STATUS`` clear swept from 8 cycles before its fault's event to 3
-       after, and ``TRK_CAP`` and ``WR_CAP`` written under traffic
+   * - ``test_hn_corner_faults``
+     - the SRSP and DAT in credits of a flit or beat dropped for its header parity, a
+       ``FAULT_STATUS`` clear swept from 3 cycles before its fault's event to 2 after, and
+       ``TRK_CAP`` and ``WR_CAP`` lowered and raised under traffic with every assertion on
+   * - ``test_hn_credit_hold``
+     - a grant or read data held back by its agent's credits, with and without a later request of
+       its line behind it, and with ``SNP_TIMEOUT`` 0
+   * - ``test_hn_lock_down``
+     - the link-down of a lock holder whose waiter holds back its RSP credits with a full answer
+       queue
    * - ``test_hn_review``
      - review cases HN1 and HN2, model findings C1 to C3, the corner cases of crossing write-lines,
        stale messages, H10 and H11, and a link-down with snoops out, lines owned and a write-line
