@@ -211,15 +211,15 @@ names are given without their ``test_`` prefix, and the unit benches by their fo
      - fab
    * - link bring-up and link loss (Link bring-up)
      - ``x1_fabric_faults`` fabric_link_drop, link_drops_at_chosen_flits,
-       bridge_waits_for_acknowledge_low_after_reset, link_down_long_flush
-     - none
+       bridge_waits_for_acknowledge_low_after_reset, link_down_long_flush, ``x1_link_loss``
+     - ``x4_link_loss``
      - fab
    * - snoop answers, the 6-cycle limit and the retry bound (Snoops)
-     - ``x1_fabric``
+     - ``x1_fabric``, ``x1_retry_max``
      - ``x4_corner`` steal_behind_older_write, retry_bound_under_repeated_steals
      - wr snoop, retry, retry0, retryswap
    * - fault codes, their actions and the 16-cycle limit (Errors and safety)
-     - ``x1_errors``, ``x1_inject``, ``x1_fabric_faults``
+     - ``x1_errors``, ``x1_inject``, ``x1_fabric_faults``, ``x1_fault_log``
      - ``x4_inject``, ``x4_corner`` w_parity_after_committed_lines, ``x4_safety``
        fatal_control_parity_on_one_port
      - safety, fe, fab, rd, wr faults, granterr
@@ -255,8 +255,8 @@ names are given without their ``test_`` prefix, and the unit benches by their fo
        apply_during_flush
      - ctrl, wr flush, force, waitpark, forcerel, forcedat
    * - forced ends and the link restart
-     - ``x1_fabric_faults``
-     - none
+     - ``x1_fabric_faults``, ``x1_forced_end``, ``x1_flush_read_once``
+     - ``x4_forced_end``
      - ctrl, wr force, forceerr, linkdown, linklong, linkflush
    * - register access types, reset values and ``PSLVERR`` (Registers)
      - ``x1_config`` register_reset_values
