@@ -315,9 +315,10 @@ taken only while every answer queue has room for it, so a decided answer is neve
 Under link-down, the removals of the agent's nodes take the place of messages, one node per cycle,
 lowest node first, and a removal never waits. A hand-off to an agent whose link is up goes to that
 agent's answer queue when a register of the queue shows room, and otherwise sets a kept flag on the
-new holder's node. A kept lock-grant is written to its queue, lowest node first, in a cycle without a
-decided message or a removal once that register shows room, and no message is taken while any flag
-is set. An agent's link-down clears the flags of its nodes. The unit's done output for
+new holder's node. Each agent's queue takes one kept lock-grant per cycle, lowest node of that agent
+first, once that register shows room, in a cycle without a decided message or a removal that hands a
+lock to the same agent. The queues of different agents take theirs side by side. No message is
+taken while any flag is set. An agent's link-down clears the flags of its nodes. The unit's done output for
 each agent is a register. It is low while reset is held, and from the first clock edge after reset
 it is high for every agent whose link is up, and for a down agent once that agent holds no node and
 none of its nodes is being removed.

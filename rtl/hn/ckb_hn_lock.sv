@@ -183,37 +183,30 @@ module ckb_hn_lock
 
   // KEPT LOCK-GRANTS
   // A kept lock-grant enters its agent's answer queue in a cycle without a decided message or a
-  // removal, once the register of that queue's room allows it, lowest node first. Its agent's
-  // link going down drops it.
+  // removal that hands a lock to that agent, once the register of that queue's room allows it,
+  // lowest node of the agent first. The queues of several agents take theirs in the same cycle.
+  // Its agent's link going down drops it.
   logic [ NumNodes-1:0] node_space;
   logic [ NumNodes-1:0] kept_ready;
   logic [ NumNodes-1:0] kept_pick;
-  logic                 kept_go;
+  logic [NumAgents-1:0] kept_go;
   logic                 kept_any;
-  logic [   AgentW-1:0] kept_agent;
-  logic [     TxnW-1:0] kept_txn;
-  logic [LineAddrW-1:0] kept_laddr;
 
   for (genvar n = 0; n < NumNodes; n++) begin : g_node_space
     assign node_space[n] = ans_space_q[n/LocksPerAgent];
   end
 
   assign kept_ready = node_kept_q & node_space & ~node_down;
-  assign kept_pick  = kept_ready & (~kept_ready + 1'b1);
-  assign kept_go    = !msg_valid_q && !rm_valid_q && (|kept_ready);
   assign kept_any   = |node_kept_q;
 
-  always_comb begin
-    kept_agent = '0;
-    kept_txn   = '0;
-    kept_laddr = '0;
-    for (int unsigned n = 0; n < NumNodes; n++) begin
-      if (kept_pick[n]) begin
-        kept_agent = kept_agent | AgentW'(n / LocksPerAgent);
-        kept_txn   = kept_txn | node_txn_q[n];
-        kept_laddr = kept_laddr | node_laddr_q[n];
-      end
-    end
+  for (genvar a = 0; a < NumAgents; a++) begin : g_kept
+    logic [LocksPerAgent-1:0] ready;
+    logic                     slot;  // no decision pushes to this agent
+
+    assign slot = !msg_valid_q && !(rm_valid_q && (rm_heir == AgentW'(a)));
+    assign ready = kept_ready[a*LocksPerAgent+:LocksPerAgent];
+    assign kept_pick[a*LocksPerAgent+:LocksPerAgent] = slot ? (ready & (~ready + 1'b1)) : '0;
+    assign kept_go[a] = slot && (|ready);
   end
 
   // STAGE 1: DECIDE
@@ -284,7 +277,7 @@ module ckb_hn_lock
     node_valid_d = node_valid_q;
     node_held_d  = node_held_q;
     node_tail_d  = node_tail_q;
-    node_kept_d  = node_kept_q & ~node_down;
+    node_kept_d  = node_kept_q & ~node_down & ~kept_pick;
     node_next_d  = node_next_q;
     alloc        = 1'b0;
     alloc_idx    = free_idx;
@@ -339,13 +332,6 @@ module ckb_hn_lock
         node_next_d[pred_idx] = node_next_q[rm_idx_q];
         node_tail_d[pred_idx] = node_tail_q[rm_idx_q];
       end
-    end else if (kept_go) begin
-      // KEPT LOCK-GRANT
-      node_kept_d = node_kept_d & ~kept_pick;
-      ans_valid = 1'b1;
-      ans_agent = kept_agent;
-      ans.txn = kept_txn;
-      ans.laddr = kept_laddr;
     end
 
     // no answer to an agent whose link is down
@@ -385,7 +371,23 @@ module ckb_hn_lock
   ans_t                 ans_head       [NumAgents];
 
   for (genvar a = 0; a < NumAgents; a++) begin : g_ans
-    assign ans_push[a] = ans_valid && (ans_agent == AgentW'(a));
+    logic [     TxnW-1:0] kept_txn;
+    logic [LineAddrW-1:0] kept_laddr;
+    ans_t                 push_data;
+
+    always_comb begin
+      kept_txn   = '0;
+      kept_laddr = '0;
+      for (int unsigned k = 0; k < LocksPerAgent; k++) begin
+        if (kept_pick[a*LocksPerAgent+k]) begin
+          kept_txn   = kept_txn | node_txn_q[a*LocksPerAgent+k];
+          kept_laddr = kept_laddr | node_laddr_q[a*LocksPerAgent+k];
+        end
+      end
+    end
+
+    assign ans_push[a] = (ans_valid && (ans_agent == AgentW'(a))) || kept_go[a];
+    assign push_data   = kept_go[a] ? ans_t'{err: 1'b0, txn: kept_txn, laddr: kept_laddr} : ans;
 
     ckb_fifo #(
         .Width($bits(ans_t)),
@@ -396,7 +398,7 @@ module ckb_hn_lock
         .flush_i     (down_i[a]),
         .push_valid_i(ans_push[a]),
         .push_ready_o(ans_push_ready[a]),
-        .push_data_i (ans),
+        .push_data_i (push_data),
         .pop_valid_o (ans_ready[a]),
         .pop_ready_i (ans_pop[a]),
         .pop_data_o  (ans_head[a]),
@@ -475,7 +477,7 @@ module ckb_hn_lock
       err_event_q   <= 1'b0;
       fault_q       <= '0;
     end else begin
-      grant_event_q <= (ans_valid && !ans.err && !kept_go) || rm_keeps;
+      grant_event_q <= (ans_valid && !ans.err) || rm_keeps;
       err_event_q <= lock_err || stale;
       fault_q <= '{
           valid: lock_err || stale,
@@ -523,7 +525,7 @@ module ckb_hn_lock
   `CKB_ASSERT(a_rm_alone, !(msg_live && rm_live))
   `CKB_ASSERT(a_rm_no_msg, rm_valid_q |-> !msg_ready_o)
   `CKB_ASSERT(a_rm_answer_room, rm_live && ans_valid |-> space_all[ans_agent])
-  `CKB_ASSERT(a_kept_answer_room, kept_go |-> space_all[ans_agent] && ans_valid)
+  `CKB_ASSERT(a_kept_answer_room, (kept_go & ~ans_space_q) == '0)
   `CKB_ASSERT(a_kept_holds, (node_kept_q & ~(node_valid_q & node_held_q)) == '0)
   `CKB_ASSERT(a_kept_no_msg, kept_any |-> !msg_ready_o)
   `CKB_ASSERT(a_one_holder, !held_twice)
@@ -544,6 +546,7 @@ module ckb_hn_lock
   `CKB_COVER(c_remove_waiter, rm_live && !node_held_q[rm_idx_q])
   `CKB_COVER(c_grant_kept, rm_keeps)
   `CKB_COVER(c_kept_dropped, (node_kept_q & node_down) != '0)
+  `CKB_COVER(c_kept_side_by_side, (kept_go & (kept_go - 1'b1)) != '0)
   `CKB_COVER(c_remove_beside_full, rm_live && !rm_hands && !(&ans_space_q))
   `CKB_COVER(c_ready_low_for_room, run_q && !down_work && !(&ans_room))
   // verilator lint_on SYNCASYNCNET
@@ -552,6 +555,7 @@ module ckb_hn_lock
     `CKB_ASSERT(a_rsp_hold,
                 (rsp_valid_o[a] && !rsp_ready_i[a] && !down_i[a]) |=> (rsp_valid_o[a] || down_i[a]))
     `CKB_ASSERT(a_no_rsp_down, down_i[a] |-> !rsp_valid_o[a])
+    `CKB_ASSERT(a_kept_alone, kept_go[a] |-> !(ans_valid && (ans_agent == AgentW'(a))))
   end
 
 endmodule

@@ -1591,6 +1591,48 @@ module tb_hn_lock;
     need("kept", 100);
   endtask
 
+  task automatic test_linkdown_two_kept();
+    logic [TxnW-1:0] txn       [NA];
+    logic [TxnW-1:0] held_three[ $];
+    done_bound_check = 1'b1;
+    // Agent 0 holds four locks. Agent 1 waits for the first with its answer queue full, and agent
+    // 3 for the other three with two answers in its queue, so the link-down of agent 0 keeps one
+    // lock-grant for each. Both enter their queues as soon as the agents take answers again, in
+    // the same cycle.
+    for (int l = 0; l < LocksPerAgent; l++) begin
+      txn[0] = send(0, 0, l);
+      wait_answer(0, txn[0], 1);
+    end
+    txn[1] = send(1, 0, 0);
+    for (int l = 1; l < LocksPerAgent; l++) txn[3] = send(3, 0, l);
+    cycles(6);
+    hold_answers(3, AnsDepth - 2);
+    held_three = held_answers;
+    hold_answers(1, AnsDepth);
+    link_down(0);
+    link_up(0);
+    cycles(20);
+    expect_none(1, txn[1]);
+    expect_none(3, txn[3]);
+    ready_pct[1] = 100;
+    ready_pct[3] = 100;
+    foreach (held_three[k]) wait_answer(3, held_three[k], 2);
+    release_answers(1);
+    wait_answer(1, txn[1], 1);
+    wait_answer(3, txn[3], 1);
+    if (answered_at[1][txn[1]] != answered_at[3][txn[3]])
+      fail($sformatf(
+           "kept lock-grants answered at cycles %0d and %0d",
+           answered_at[1][txn[1]],
+           answered_at[3][txn[3]]
+           ));
+    void'(send(1, 1, 0));
+    for (int l = 1; l < LocksPerAgent; l++) void'(send(3, 1, l));
+    settle();
+    done_bound_check = 1'b0;
+    need("kept", 20);
+  endtask
+
   task automatic run_random(int run_cycles);
     int stop_at;
     random_on = 1'b1;
@@ -1719,6 +1761,7 @@ module tb_hn_lock;
       "linkdown": test_linkdown();
       "linkdown_room": test_linkdown_room();
       "linkdown_hold": test_linkdown_hold();
+      "linkdown_two_kept": test_linkdown_two_kept();
       "random_a", "random_b": run_random(20000);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
