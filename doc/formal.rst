@@ -226,7 +226,8 @@ to the oldest waiting node of its line. The model decides each message in the cy
 taken, as the unit does, and drops a message whose agent's link is down by then. A link-down
 removes the agent's nodes in the cycle after it is first seen, behind the message taken in that
 cycle. The answers the model expects are kept per agent in decision order. The lock-grants that
-one link-down hands on are marked as one batch and may be matched in any order among themselves.
+link-downs hand on are marked and may be matched in any order among themselves, as the lock rules
+allow.
 Lock errors wait in a queue of their own for their fault event.
 
 A second record follows the locks that each agent holds as the pins show them, from lock-grants
@@ -266,8 +267,8 @@ Properties
 A bounded proof is a bounded model check from reset with ``abc bmc3``, to the depth given in clock
 cycles. The unbounded one uses ``abc pdr``. Times are wall-clock seconds of each task on a shared
 8-core machine, front end included. The lock unit's come from one run of
-``dv/formal/run.sh build/formal 2 dv/formal/ckb_hn_lock.sby dv/formal/ckb_hn_arb.sby``, which runs
-the two proof files side by side with two jobs each and took 92 seconds. The scheduler's come from
+``dv/formal/run.sh build/formal 2 dv/formal/ckb_hn_lock.sby``, the lock proof alone with two jobs
+while other jobs loaded the machine, which took 668 seconds. The scheduler's come from
 one run of ``dv/formal/run.sh build/formal 2 dv/formal/ckb_hn_arb.sby``. The whole ``make formal``
 with the write engine's tasks was not timed.
 
@@ -285,7 +286,7 @@ with the write engine's tasks was not timed.
      - ``lock_answer``
      - bounded, 10 cycles
      - pass
-     - 83 s
+     - 393 s
    * - ``p_answer_order``
      - The lock-grant taken is the agent's oldest expected one, with its ``txn``, line address and
        ``err``, so a lock is handed on in arrival order. Hand-ons of one link-down may come in any
@@ -293,69 +294,91 @@ with the write engine's tasks was not timed.
      - ``lock_answer``
      - bounded, 10 cycles
      - pass
-     - 83 s
+     - 393 s
    * - ``p_model_room``
      - The checker's answer and error queues never overflow.
      - ``lock_answer``
      - bounded, 10 cycles
      - pass
-     - 83 s
+     - 393 s
    * - ``p_answer_bound``
      - An expected answer is taken within 2 cycles in which its agent is ready, so none is lost.
      - ``lock_progress``
      - bounded, 12 cycles
      - pass
-     - 83 s
+     - 360 s
    * - ``p_hand_on_bound``
-     - A lock-grant handed on by a link-down is taken within 7 cycles in which its agent is ready.
+     - A lock-grant handed on by a link-down is taken within 7 cycles in which its agent is ready
+       and at most one agent has link-down work left.
      - ``lock_progress``
      - bounded, 12 cycles
      - pass
-     - 83 s
+     - 360 s
    * - ``p_take_bound``
-     - A message is taken within 4 cycles in which every agent is ready and no link-down is being
-       worked off.
+     - A message is taken within 4 cycles in which every agent is ready, no link-down is being
+       worked off and no agent whose link is up is owed more lock-grants than its answer queue
+       holds (4).
      - ``lock_live``
      - bounded, 14 cycles
      - pass
-     - 83 s
+     - 361 s
    * - ``p_done_bound``
-     - A down agent's done rises within 8 cycles in which every agent is ready.
+     - A down agent's done rises within 8 cycles in which no other agent has link-down work left.
      - ``lock_live``
      - bounded, 14 cycles
      - pass
-     - 83 s
+     - 361 s
+   * - ``p_done_all_bound``
+     - A down agent's done rises within ``NumAgents`` times 4 plus 4 cycles (12 at two agents).
+     - ``lock_live``
+     - bounded, 14 cycles
+     - pass
+     - 361 s
+   * - ``p_kept_stop``
+     - No lock message is taken while an agent whose link is up is owed more lock-grants than its
+       answer queue holds, so a kept lock-grant goes ahead of later messages.
+     - ``lock_kept``
+     - bounded, 13 cycles
+     - pass
+     - 776 s
+   * - ``p_kept_bound``
+     - An agent whose link is up is owed no more lock-grants than its answer queue holds within 4
+       cycles in which it is ready and no link-down is being worked off.
+     - ``lock_kept``
+     - bounded, 13 cycles
+     - pass
+     - 776 s
    * - ``p_mutex``
      - A lock-grant without ``err`` never names a lock that any agent holds at the pins.
      - ``lock_mutex``
      - bounded, 10 cycles
      - pass
-     - 87 s
+     - 404 s
    * - ``p_done_up``
      - Done is high in every cycle after one in which the agent's link was not down.
      - ``lock_down``
      - bounded, 10 cycles
      - pass
-     - 85 s
+     - 396 s
    * - ``p_answer_none_down``
      - No lock-grant is offered to an agent from the third cycle of its link-down on.
      - ``lock_down``
      - bounded, 10 cycles
      - pass
-     - 85 s
+     - 396 s
    * - ``p_answer_hold``
      - An offered lock-grant stays unchanged until taken, unless its agent's link goes down.
      - ``lock_down``
      - bounded, 10 cycles
      - pass
-     - 85 s
+     - 396 s
    * - ``p_fault_known``, ``p_fault_code``, ``p_fault_bound``
      - Every lock error is logged once, in decision order, within 2 cycles, as ``HFC_RANGE`` for a
        lock outside the window and ``HFC_LOCK_ERR`` for the others, with the agent as index.
      - ``lock_down``
      - bounded, 10 cycles
      - pass
-     - 85 s
+     - 396 s
    * - ``p_arb_one_acq``, ``p_arb_one_rel``, ``p_arb_one_lock``, ``p_arb_up``
      - At most one acquire, one release-class message and one lock message are taken per cycle,
        each from an agent whose link is up.
@@ -427,8 +450,11 @@ Limits of the home node proofs
 - The lock proofs are shallow (10 to 14 cycles), because the model checks each answer against the
   unit's, and each further cycle took about ten times as long as the one before. Beyond that depth
   only simulation checks the properties.
-- Two agents only. Hand-ons between three agents, and two link-downs in one cycle, are left to
-  simulation, where the model puts both link-downs in one batch.
+- Two agents only. Hand-ons between three agents, two link-downs in one cycle and the kept
+  lock-grants of two agents at once are left to simulation. The lock unit's testbench binds the
+  checker at four agents with random link-downs of up to two agents at a time.
+- The two-agent proofs reach only short link-downs that overlap, so ``p_done_all_bound`` is met
+  there with room to spare, and its value at four agents rests on simulation.
 - The lock lines are fixed, so the unit's address compare is proved only on the bits in which
   they differ. In simulation the checker compares the addresses the tests use.
 - Done is checked by its bound and by what a returning agent is answered. The proofs do not reach

@@ -712,7 +712,9 @@ in arrival order.
 The transaction table, snoop filter and lock unit have unit testbenches of their own (``make
 unit-hn_trk``, ``make unit-hn_sf``, ``make unit-hn_lock``) with behavioural models of their
 neighbours. The lock unit's bench also checks its outputs while reset is held, which the top level
-cannot see, since the top combines its link-down done with the snoop filter's walk.
+cannot see, since the top combines its link-down done with the snoop filter's walk. It binds the lock
+unit's checker (``ckb_hn_lock_props``) at four agents, so the checker's properties also meet
+overlapping link-downs of two agents and kept lock-grants of several agents.
 
 Coverage of the home node
 ~~~~~~~~~~~~~~~~~~~~~~~~~

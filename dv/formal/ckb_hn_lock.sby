@@ -42,8 +42,8 @@ opt -full
 opt_clean
 lock_answer: select -set keep c:*p_answer_known c:*p_answer_order c:*p_model_room
 lock_progress: select -set keep c:*p_answer_bound c:*p_hand_on_bound
-lock_live: select -set keep c:*p_take_bound c:*p_done_bound
-lock_kept: select -set keep c:*p_kept_stop
+lock_live: select -set keep c:*p_take_bound c:*p_done_bound c:*p_done_all_bound
+lock_kept: select -set keep c:*p_kept_stop c:*p_kept_bound
 lock_mutex: select -set keep c:*p_mutex
 lock_down: select -set keep c:*p_done_up c:*p_answer_none_down c:*p_answer_hold c:*p_fault_*
 lock_reach: select -set keep t:$cover

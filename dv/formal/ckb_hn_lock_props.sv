@@ -6,7 +6,9 @@ module ckb_hn_lock_props
     parameter int unsigned NumAgents = 4,
     parameter int unsigned AnswerBound = 2,  // ready cycles, ordered answer
     parameter int unsigned HandOnBound = LocksPerAgent + 3,  // ready cycles, link-down hand-on
-    parameter int unsigned DoneBound = LocksPerAgent + 4,  // cycles
+    parameter int unsigned DoneBound = LocksPerAgent + 4,  // cycles, no other link-down work
+    parameter int unsigned DoneAllBound = NumAgents * LocksPerAgent + 4,  // cycles
+    parameter int unsigned KeptBound = LocksPerAgent,  // ready cycles of the agent
     parameter int unsigned TakeBound = 4,  // ready cycles of every agent
     parameter int unsigned FaultBound = 2,  // cycles
     parameter int unsigned AnswerDepth = 4,  // lock-grants each answer queue holds
@@ -41,14 +43,11 @@ module ckb_hn_lock_props
     else $error("%m: %s", `"name`");
 `endif
 
-  localparam int unsigned BatchW = 2;
-
   typedef struct packed {
     logic [TxnW-1:0] txn;
     logic [LineAddrW-1:0] laddr;
     logic err;
-    logic loose;  // handed on by a link-down, order free within its batch
-    logic [BatchW-1:0] batch;
+    logic loose;  // handed on by a link-down, order free among these
   } exp_t;
 
   typedef struct packed {
@@ -70,6 +69,16 @@ module ckb_hn_lock_props
   assign msg_agent = AgentIdxW'(msg_i.agent);
   assign rsp_fire  = rsp_valid_i & rsp_ready_i & ~down_i;
   assign down_rise = down_i & ~down_q;
+
+  // LINK-DOWN WORK AND KEPT LOCK-GRANTS
+  logic                 down_left;  // link-down work left
+  logic                 down_many;  // link-down work of several agents left
+  logic [NumAgents-1:0] down_work;
+  logic [NumAgents-1:0] over_depth;  // owed more lock-grants than an answer queue holds
+
+  assign down_work = down_i & ~done_i;
+  assign down_left = down_work != '0;
+  assign down_many = (down_work & (down_work - 1'b1)) != '0;
 
   // DECISION STAGE
   // The unit decides a message in the cycle after it takes it. A message whose agent's link is
@@ -130,7 +139,6 @@ module ckb_hn_lock_props
   exp_t exp_d[NumAgents*ExpDepth];
   logic [ExpCountW-1:0] exp_count_q[NumAgents];
   logic [ExpCountW-1:0] exp_count_d[NumAgents];
-  logic [BatchW-1:0] batch_q, batch_d;
   logic exp_over_q, exp_over_d;
   logic hand_on_unlock, hand_on_down;  // lock handed on in this cycle, for the proof's covers
 
@@ -171,8 +179,7 @@ module ckb_hn_lock_props
       match_at[b]  = '0;
       for (int unsigned i = 0; i < ExpDepth; i++) begin
         automatic exp_t entry = exp_q[b*ExpDepth+i];
-        if ((ExpCountW'(i) >= exp_count_q[b]) ||
-            ((i != 0) && !(head.loose && entry.loose && (entry.batch == head.batch)))) begin
+        if ((ExpCountW'(i) >= exp_count_q[b]) || ((i != 0) && !(head.loose && entry.loose))) begin
           run = 1'b0;
         end
         if (run && !rsp_match[b] && (rsp_i[b].op == OP_LOCK_GRANT) &&
@@ -252,7 +259,6 @@ module ckb_hn_lock_props
     older_d = older_q;
     exp_d = exp_q;
     exp_count_d = exp_count_q;
-    batch_d = batch_q;
     exp_over_d = exp_over_q;
     err_d = err_q;
     err_gone_d = err_gone_q;
@@ -262,13 +268,7 @@ module ckb_hn_lock_props
     ord_push = '0;
     loose_push = '0;
     msg_push = '0;
-    msg_entry = '{
-        txn: dec_msg.txn,
-        laddr: dec_msg.laddr,
-        err: lock_err,
-        loose: 1'b0,
-        batch: '0
-    };
+    msg_entry = '{txn: dec_msg.txn, laddr: dec_msg.laddr, err: lock_err, loose: 1'b0};
 
     // answers taken at the pins
     for (int unsigned b = 0; b < NumAgents; b++) begin
@@ -351,9 +351,6 @@ module ckb_hn_lock_props
     end
 
     // link-down removals, after the messages taken before them
-    if (dec_rise != '0) begin
-      batch_d = batch_q + 1'b1;
-    end
     for (int unsigned a = 0; a < NumAgents; a++) begin
       if (dec_rise[a]) begin
         automatic logic [LocksPerAgent-1:0] was_holder;
@@ -389,8 +386,7 @@ module ckb_hn_lock_props
               txn: node_txn_d[b*LocksPerAgent+k],
               laddr: node_laddr_d[b*LocksPerAgent+k],
               err: 1'b0,
-              loose: 1'b0,
-              batch: '0
+              loose: 1'b0
           };
         end
       end
@@ -410,8 +406,7 @@ module ckb_hn_lock_props
                   txn: node_txn_d[b*LocksPerAgent+k],
                   laddr: node_laddr_d[b*LocksPerAgent+k],
                   err: 1'b0,
-                  loose: 1'b1,
-                  batch: batch_d
+                  loose: 1'b1
               };
             end
           end
@@ -446,7 +441,6 @@ module ckb_hn_lock_props
     if (!rst_ni) begin
       node_valid_q <= '0;
       node_holds_q <= '0;
-      batch_q <= '0;
       exp_over_q <= 1'b0;
       err_count_q <= '0;
       err_gone_q <= '0;
@@ -473,7 +467,6 @@ module ckb_hn_lock_props
       older_q <= older_d;
       exp_q <= exp_d;
       exp_count_q <= exp_count_d;
-      batch_q <= batch_d;
       exp_over_q <= exp_over_d;
       err_q <= err_d;
       err_gone_q <= err_gone_d;
@@ -482,9 +475,15 @@ module ckb_hn_lock_props
     end
   end
 
+  for (genvar b = 0; b < NumAgents; b++) begin : g_over
+    assign over_depth[b] = !down_i[b] && (exp_count_q[b] > ExpCountW'(AnswerDepth));
+  end
+
   // ANSWERS
   // Every lock-grant taken at the pins is one the model expects, in decision order, except that
-  // the hand-ons of one link-down may come in any order.
+  // the hand-ons of link-downs may come in any order among themselves. The removals of all down
+  // agents share one per cycle, so a hand-on does not count the cycles in which several agents
+  // have link-down work left, which p_done_all_bound limits.
   for (genvar b = 0; b < NumAgents; b++) begin : g_answer
     logic [7:0] wait_q;
     logic [2:0] quiet_q;
@@ -499,7 +498,7 @@ module ckb_hn_lock_props
       end else begin
         if ((exp_count_q[b] == '0) || rsp_fire[b] || down_i[b]) begin
           wait_q <= '0;
-        end else if (rsp_ready_i[b] && (wait_q != 8'hFF)) begin
+        end else if (rsp_ready_i[b] && !(head_loose && down_many) && (wait_q != 8'hFF)) begin
           wait_q <= wait_q + 1'b1;
         end
         quiet_q <= down_i[b] ? ((quiet_q == 3'h7) ? quiet_q : quiet_q + 1'b1) : '0;
@@ -514,7 +513,23 @@ module ckb_hn_lock_props
 
     // An agent owed more lock-grants than its answer queue holds has one kept in the unit, and no
     // lock message is taken while it is kept.
-    `CKB_PROP(p_kept_stop, msg_fire && !down_i[b], exp_count_q[b] <= ExpCountW'(AnswerDepth))
+    `CKB_PROP(p_kept_stop, msg_fire, !over_depth[b])
+
+    // Each ready cycle of the agent without link-down work takes one of its lock-grants, so the
+    // agent is owed no more than its queue holds within KeptBound such cycles.
+    logic [7:0] kept_wait_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        kept_wait_q <= '0;
+      end else if (!over_depth[b]) begin
+        kept_wait_q <= '0;
+      end else if (rsp_ready_i[b] && !down_left && (kept_wait_q != 8'hFF)) begin
+        kept_wait_q <= kept_wait_q + 1'b1;
+      end
+    end
+
+    `CKB_PROP(p_kept_bound, over_depth[b], kept_wait_q < 8'(KeptBound))
 
     // a lock-grant offered stays until taken, unless the agent's link goes down
     logic held_q;
@@ -623,23 +638,39 @@ module ckb_hn_lock_props
 
   // LINK-DOWN DONE
   // Done is a register. It is high for an agent whose link was up in the cycle before, and for a
-  // down agent within a bound, whatever the agents do with their lock-grants.
+  // down agent within a bound, whatever the agents do with their lock-grants. The nodes of all
+  // down agents are removed one per cycle, so a link-down waits for the others' removals. Its own
+  // bound counts the cycles without other link-down work, and all its cycles stay within the
+  // removals of every node.
   logic rst_q;
   logic [7:0] done_wait_q[NumAgents];
+  logic [7:0] done_all_q[NumAgents];
+  logic [NumAgents-1:0] down_other;  // another agent's link-down work left
+
+  for (genvar a = 0; a < NumAgents; a++) begin : g_down_other
+    assign down_other[a] = (down_work & ~(NumAgents'(1) << a)) != '0;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rst_q <= 1'b0;
       for (int unsigned a = 0; a < NumAgents; a++) begin
         done_wait_q[a] <= '0;
+        done_all_q[a]  <= '0;
       end
     end else begin
       rst_q <= 1'b1;
       for (int unsigned a = 0; a < NumAgents; a++) begin
         if (!down_i[a] || done_i[a]) begin
           done_wait_q[a] <= '0;
-        end else if (done_wait_q[a] != 8'hFF) begin
-          done_wait_q[a] <= done_wait_q[a] + 1'b1;
+          done_all_q[a]  <= '0;
+        end else begin
+          if (!down_other[a] && (done_wait_q[a] != 8'hFF)) begin
+            done_wait_q[a] <= done_wait_q[a] + 1'b1;
+          end
+          if (done_all_q[a] != 8'hFF) begin
+            done_all_q[a] <= done_all_q[a] + 1'b1;
+          end
         end
       end
     end
@@ -648,10 +679,13 @@ module ckb_hn_lock_props
   for (genvar a = 0; a < NumAgents; a++) begin : g_done
     `CKB_PROP(p_done_up, rst_q && !down_q[a], done_i[a])
     `CKB_PROP(p_done_bound, down_i[a], done_wait_q[a] < 8'(DoneBound))
+    `CKB_PROP(p_done_all_bound, down_i[a], done_all_q[a] < 8'(DoneAllBound))
   end
 
   // PROGRESS OF MESSAGES
-  // A message waits only while an answer queue is short of room or a link-down is being worked off
+  // A message waits only while an answer queue is short of room, a link-down is being worked off or
+  // a lock-grant is kept. The last is bounded by p_kept_bound, and a kept lock-grant left once its
+  // agent is owed no more than its queue holds counts against this bound.
   logic [7:0] take_wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -659,7 +693,8 @@ module ckb_hn_lock_props
       take_wait_q <= '0;
     end else if (!msg_valid_i || msg_ready_i) begin
       take_wait_q <= '0;
-    end else if ((rsp_ready_i == '1) && ((down_i & ~done_i) == '0) && (take_wait_q != 8'hFF)) begin
+    end else if ((rsp_ready_i == '1) && !down_left && (over_depth == '0) &&
+                 (take_wait_q != 8'hFF)) begin
       take_wait_q <= take_wait_q + 1'b1;
     end
   end

@@ -219,7 +219,7 @@ reasoning or a probe.
   down for at least 8 cycles, which was not checked against the link bring-up. `RETRY_MAX` is held
   still, so the retry bound is proved for a constant value only.
 - `make formal` runs three SymbiYosys runs side by side (the write engine's nine tasks, the lock
-  unit's seven and the scheduler's four), each with as many jobs as the machine has cores. A task's 900 s limit runs while it waits for a job, so on a machine with few cores the
+  unit's eight and the scheduler's four), each with as many jobs as the machine has cores. A task's 900 s limit runs while it waits for a job, so on a machine with few cores the
   longest tasks (owner about 480 s and commit about 360 s on 8 cores) could time out. Separate runs
   per task were tried and raced on the tool's shared status database, so they were dropped.
 - The Murphi models leave out grant errors and the failed domains that faults in the bridge cause,
@@ -333,7 +333,7 @@ Its register header is `sw/include/ckb_hn_regs.h`. The ID register reads magic 0
 | Mutants (deliberate test bugs) of the home node's eight units, 30 rows | 30 faults, at most 2 waived | 28 killed, 2 waived | `make mutants` |
 | Lines / branches reached, home node RTL, 11 points excluded | 90% / 90% | 99.4% / 98.6% | `make coverage` |
 | RTL cover properties of the home node hit | all, or listed | 103 of 110, the others listed | `make coverage` |
-| Lock unit properties at two agents / scheduler properties at three agents | all proved | 15 of 15, bounded at 10 to 14 cycles / 15 of 15: 13 unbounded, 2 bounded at 16 cycles | `make formal` |
+| Lock unit properties at two agents / scheduler properties at three agents | all proved | 17 of 17, bounded at 10 to 14 cycles / 15 of 15: 13 unbounded, 2 bounded at 16 cycles | `make formal` |
 | Message model / cycle model, states explored | no error, no deadlock | 2,077,993 / 6,203,764 | `make model` |
 
 ### Known issues
@@ -361,10 +361,11 @@ Its register header is `sw/include/ckb_hn_regs.h`. The ID register reads magic 0
   read is not visible at the pins, so its report time (0 to 4 cycles after the first W beat) is a
   lower bound only.
 - The lock and scheduler proofs are bounded at 10 to 16 cycles (the scheduler's safety properties
-  are unbounded), at two and three agents. Hand-ons among three agents and two link-downs in one
-  cycle are left to simulation, and the lock unit drops without answer a message whose agent's link
-  falls in the cycle after it was taken, which the interface specification allows but the lock
-  section does not state.
+  are unbounded), at two and three agents. Hand-ons among three agents, two link-downs in one
+  cycle and the kept lock-grants of two agents at once are left to simulation (the lock unit's
+  testbench binds the lock checker at four agents), and the lock unit drops without answer a
+  message whose agent's link falls in the cycle after it was taken, which the interface
+  specification allows but the lock section does not state.
 - At reset one agent may hold every request tracker and every write entry. The independence of the
   agents' credits holds only once `TRK_CAP` and `WR_CAP` share them out, and a cap of 0 also stops
   the agent's releases behind its write-lines.
