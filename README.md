@@ -110,18 +110,18 @@ same result, on Verilator.
 | Single-bit parity fault to the fault pins, every parity bit at the AXI pins, every bit of the inbound flits and of injection points 0 to 10 | 16 cycles | 2 to 5 | `make test` (`test_x1_sweep`, `test_x1_points`) |
 | Single-bit flip at the write buffer / reorder buffer read, counted from the grant / DAT in beat before the row read | 16 cycles | 11 / 12 | `make test` (`test_x4_inject`) |
 | Snoop to snoop-response | 6 cycles | met in every checked case | `make test` (`test_x1_fabric`) |
-| Setup slack at 575 MHz, slow corner, synthesized netlist with wires by fan-out, one-port / four-port | 0 ps | +20.8 / -19.1 ps, four-port missed | `make synth` |
-| Setup slack expected after layout by synthesis, one-port / four-port | 0 ps | +200.0 / +205.0 ps | `make synth` |
-| Cells and area after synthesis, one-port / four-port | | 263,031 cells, 40,753 um2 / 366,432 cells, 55,816 um2 | `make synth` |
-| After layout, one-port: setup / hold at the slow (WC) corner, setup / hold at the fast (BC) corner | 0 ps | +205.8 / +52.9 / +459.6 / +19.6 ps | `make pnr-x1` |
-| After layout, one-port: worst recovery / removal at WC, at BC | 0 ps | +255.8 / +154.6, +945.0 / +76.0 ps | `make pnr-x1` |
-| After layout, four-port: setup / hold WC, setup / hold BC | 0 ps | +164.0 / +54.6 / +446.1 / +12.1 ps | `make pnr-x4` |
-| After layout, four-port: worst recovery / removal at WC, at BC | 0 ps | +392.8 / +127.4, +1,110.2 / +45.4 ps | `make pnr-x4` |
+| Setup slack at 575 MHz, slow corner, synthesized netlist with wires by fan-out, one-port / four-port | 0 ps | +19.1 / -189.4 ps, four-port missed | `make synth` |
+| Setup slack expected after layout by synthesis, one-port / four-port | 0 ps | +183.0 / +184.0 ps | `make synth` |
+| Cells and area after synthesis, one-port / four-port | | 264,970 cells, 40,806 um2 / 366,218 cells, 55,798 um2 | `make synth` |
+| After layout, one-port: setup / hold at the slow (WC) corner, setup / hold at the fast (BC) corner | 0 ps | +261.6 / +62.6 / +494.8 / +18.5 ps | `make pnr-x1` |
+| After layout, one-port: worst recovery / removal at WC, at BC | 0 ps | +535.5 / +239.7, +1,163.8 / +100.6 ps | `make pnr-x1` |
+| After layout, four-port: setup / hold WC, setup / hold BC | 0 ps | +134.7 / +67.0 / +423.2 / +23.8 ps | `make pnr-x4` |
+| After layout, four-port: worst recovery / removal at WC, at BC | 0 ps | +234.8 / +188.4, +1,032.9 / +80.8 ps | `make pnr-x4` |
 | Router DRC violations / unrouted nets, one-port / four-port | 0 / 0 | 0 / 0, 0 / 0 | `make pnr` |
-| Cells and area after layout, one-port / four-port | | 273,027 cells, 40,535 um2 / 386,297 cells, 56,132 um2 | `make pnr` |
-| Hold buffers inserted by layout, one-port / four-port (before the port budgets were counted from a clock behind a tree: about 14,200 / 50,500, with 41,122 / 60,422 um2 after layout) | | 3,077 / 4,204 | `make pnr` |
+| Cells and area after layout, one-port / four-port | | 275,827 cells, 40,730 um2 / 389,207 cells, 56,439 um2 | `make pnr` |
+| Hold buffers inserted by layout, one-port / four-port (before the port budgets were counted from a clock behind a tree: about 14,200 / 50,500, with 41,122 / 60,422 um2 after layout) | | 2,891 / 9,155 | `make pnr` |
 | Equivalence with the RTL of the netlist with kept units, level by level: the top with the units as boxes, each unit and engine part at the parameters of its instance, the reset synchronizer alone, one-port / four-port | proved, 3,600 s each | 18 of 18 proved, slowest 101 s / 28 of 28 proved, slowest 69 s | `make equiv-hier-x1`, `make equiv-hier-x4` |
-| Equivalence of the routed netlist with the synthesized netlist it was laid out from, one-port / four-port | proved | proved in 8 s / 11 s | `make equiv-routed` |
+| Equivalence of the routed netlist with the synthesized netlist it was laid out from, one-port / four-port | proved | proved in 26 s / 23 s | `make equiv-routed` |
 | Synthesized and routed netlists run full-line writes, reads and snoops against the RTL's checkers, one-port / four-port | pass | pass / pass | `make gates` |
 | Control outputs known after a reset started from X, one-port / four-port | all | 17 of 17 / 32 of 32 | `make gates` |
 | Mutants (deliberate test bugs) of the bridge, 40 rows | 30 faults, at most 2 waived | 38 killed, 2 waived as equivalent | `make mutants` |
@@ -145,8 +145,11 @@ reasoning or a probe.
   layout runs, not from a rule of the macro's LEF, so another die size could still show pin-access
   faults at the macros.
 - `make synth-x4` fails its own check: with wires by fan-out the four-port netlist misses setup by
-  19.1 ps at the slow corner, since synthesis builds each kept unit in place. Its layout meets setup
-  with 164.0 ps to spare at WC. The one-port netlist meets with 20.8 ps.
+  189.4 ps at 4,482 endpoints at the slow corner, nearly all in the read engine (worst from its DAT
+  in register to the read trackers' age counters), since synthesis builds each kept unit in place.
+  Its layout meets setup with 134.7 ps to spare at WC. The one-port netlist meets with 19.1 ps.
+- Layout of the four-port variant inserts 9,155 hold buffers against 2,891 on the one-port variant.
+  Where they sit was not examined.
 - The port budgets count from a virtual clock 340 ps behind the ideal clock, one figure for both
   builds and both corners. The slow-corner trees reported by layout are 351 to 397 ps (one-port) and
   379 to 444 ps (four-port), and the fast-corner tree is about 200 ps, read from timing paths rather
