@@ -626,7 +626,9 @@ and applied H8. Each side then grants its inbound credits and traffic starts. A 
 their outbound credits and come up again through the same handshake.
 
 After ``fab_link_ack_i`` falls the bridge may still show a flit or a credit pulse in the next two
-cycles, and the fabric must discard them. After a fabric-side drop the bridge lowers
+cycles, and the fabric must discard them. A grant, write-ack or DAT in beat on the pins in the last
+cycle before the acknowledge falls is taken. A snoop in that cycle is dropped unanswered, because its
+answer would go out on the next link. After a fabric-side drop the bridge lowers
 ``fab_link_req_o`` before it raises it again, so every bring-up is a full four-phase handshake.
 
 Grant and write-ack flits may carry the line address or zero there, and the bridge ignores it. A
