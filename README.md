@@ -207,6 +207,18 @@ reasoning or a probe.
   fabric, so a burst's remaining lines cannot be counted at the boundaries it watches. After a
   forced end the write engine no longer reports write-acks to unknown slots as protocol faults, and
   a lost link is reported by the fabric port alone.
+- After a forced end a burst's B waits until the write engine's REQ and DAT out queues hold no
+  write-line or data beat at all, not only its own, so it can also wait for other bursts' lines.
+  That wait ends when the fabric returns the credits, which the flush needs anyway. A waiting write
+  tracker whose domain has failed outside a flush still waits for the tracker ahead of it (found by
+  reasoning).
+- A design assertion that fires fails the test module on the simulator but not the test that drove
+  it, and on Verilator it ends the run, so the module's later tests fail unrun. The seeds of
+  flush_completes_while_link_is_down (`test_x1_link_loss`, `test_x4_link_loss`) were chosen among
+  those that failed before the lost-link mend, so a change that only shifts timing could pass them.
+- The four-port window-change test (`test_x4_config` window_change_on_one_port) starts the other
+  ports' traffic only at `CMD.apply`, because port 0 then holds all 48 write trackers, and both
+  window-change figures include the rest of the test's fixed grant delay.
 - The write checker counts a line as written when a later line of its domain, merged into the same
   write-line, covers all of its bytes, and its order check skips a line that the home answered with
   error status, so only the directed tests catch a later line of that domain applied after it. The
