@@ -134,6 +134,11 @@ stalls neither stage.
      - ``[NumRspSrc]`` of ``ckb_hn_rsp_t``
      - answers to send. Source 0 is the transaction table, source 1 the lock unit. Each source's
        answers leave in the order taken
+   * - ``grant_sent_o``, ``rsp_stall_o``
+     - out
+     - 
+     - a grant of source 0 left for the pins in the cycle before (a register), and the link is up
+       with no RSP credit
    * - ``dato_valid_i``, ``dato_i``, ``dato_ready_o``
      - in, in, out
      - ``ckb_hn_beat_t``
@@ -233,9 +238,13 @@ agent. A later PENDING from that agent then ends its snoop at once. Completions 
 
 A request tracker that needs memory data sends its read only when the CAM finds no write entry of
 its line that is waiting for its memory response. Its answer leaves after its data has left.
-A decided tracker whose grant waits for room in its agent's answer queue, or whose read data waits
-at the memory port for its agent's DAT out credit, while another tracker is linked behind it, ages
-on its own snoop age and is reported with the snoop timeouts, so its agent's link goes down.
+A get-ownership's tracker ends when its agent's port reports the grant sent to the pins, so the next
+tracker of its line stays linked behind it until then. The grants of one agent leave in the order
+they were given, so the tracker keeps a 3-bit number of its grant and each port report is counted.
+A decided tracker whose grant waits for room in its agent's answer queue, or waits in the queues
+toward the pins while the port holds no RSP credit, or whose read data waits at the memory port
+for its agent's DAT out credit, while another tracker is linked behind it, ages on its own snoop
+age and is reported with the snoop timeouts, so its agent's link goes down.
 
 Snoop filter
 ------------
@@ -408,6 +417,9 @@ taken in the cycle it is offered.
    * - trk to ports
      - ``rsp_valid``, ``rsp`` (``ckb_hn_rsp_t``), ``rsp_ready`` per agent
      - grants, error grants and write-acks, source 0 of the port
+   * - ports to trk
+     - ``grant_sent``, ``rsp_stall`` per agent
+     - a grant of source 0 left for the pins a cycle ago, and the port is up with no RSP credit
    * - lock to ports
      - ``lrsp_valid``, ``lrsp`` (``ckb_hn_rsp_t``), ``lrsp_ready`` per agent
      - lock-grants, source 1 of the port

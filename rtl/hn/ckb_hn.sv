@@ -176,6 +176,8 @@ module ckb_hn
   logic [NumAgents-1:0][NumRspSrc-1:0] rsp_req_valid;
   ckb_hn_rsp_t [NumAgents-1:0][NumRspSrc-1:0] rsp_req;
   logic [NumAgents-1:0][NumRspSrc-1:0] rsp_req_ready;
+  logic [NumAgents-1:0] grant_sent;
+  logic [NumAgents-1:0] rsp_stall;
   logic [NumAgents-1:0] dato_req_valid;
   logic [NumAgents-1:0] dato_req_ready;
   logic [NumAgents-1:0] dato_rsv;
@@ -331,6 +333,8 @@ module ckb_hn
         .rsp_valid_i       (rsp_req_valid[a]),
         .rsp_i             (rsp_req[a]),
         .rsp_ready_o       (rsp_req_ready[a]),
+        .grant_sent_o      (grant_sent[a]),
+        .rsp_stall_o       (rsp_stall[a]),
         .dato_valid_i      (dato_req_valid[a]),
         .dato_i            (mem_dato),
         .dato_ready_o      (dato_req_ready[a]),
@@ -434,6 +438,8 @@ module ckb_hn
       .rsp_valid_o     (trk_rsp_valid),
       .rsp_o           (trk_rsp),
       .rsp_ready_i     (trk_rsp_ready),
+      .grant_sent_i    (grant_sent),
+      .rsp_stall_i     (rsp_stall),
       .mrd_valid_o     (mrd_valid),
       .mrd_o           (mrd),
       .mrd_ready_i     (mrd_ready),

@@ -35,6 +35,8 @@ module ckb_hn_port_out
     input  logic         [NumRspSrc-1:0] rsp_valid_i,
     input  ckb_hn_rsp_t  [NumRspSrc-1:0] rsp_i,
     output logic         [NumRspSrc-1:0] rsp_ready_o,
+    output logic                         grant_sent_o,  // a table grant was sent a cycle ago
+    output logic                         rsp_stall_o,   // up with no RSP credit
     input  logic                         dato_valid_i,
     input  ckb_hn_beat_t                 dato_i,
     output logic                         dato_ready_o,
@@ -215,6 +217,20 @@ module ckb_hn_port_out
   );
 
   assign rsp_send = rsp_gnt_valid;
+
+  // The table ends a get-ownership on this report.
+  logic grant_sent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_sent_q <= 1'b0;
+    end else begin
+      grant_sent_q <= rsp_send && rsp_gnt[RspSrcTrk] && (rsp_pick.op == OP_GRANT);
+    end
+  end
+
+  assign grant_sent_o = grant_sent_q;
+  assign rsp_stall_o  = up_i && !rsp_avail;
 
   always_comb begin
     rsp_pick = '0;

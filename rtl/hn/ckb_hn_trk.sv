@@ -40,6 +40,8 @@ module ckb_hn_trk
     output logic        [NumAgents-1:0] rsp_valid_o,
     output ckb_hn_rsp_t [NumAgents-1:0] rsp_o,
     input  logic        [NumAgents-1:0] rsp_ready_i,
+    input  logic        [NumAgents-1:0] grant_sent_i,  // the port sent a grant, a cycle ago
+    input  logic        [NumAgents-1:0] rsp_stall_i,   // the port holds no RSP credit
 
     output logic           mrd_valid_o,
     output ckb_hn_mem_rd_t mrd_o,
@@ -142,6 +144,8 @@ module ckb_hn_trk
       .grant_valid_o     (grant_valid),
       .grant_agent_o     (grant_agent),
       .grant_o           (grant),
+      .grant_sent_i      (grant_sent_i),
+      .rsp_stall_i       (rsp_stall_i),
       .dat_wait_i        (dat_wait_i),
       .held_o            (held),
       .mrd_valid_o       (mrd_valid_o),

@@ -20,7 +20,8 @@ package ckb_hn_trk_pkg;
     RT_MEM_CHK   = 4'd11,
     RT_MEM_WAIT  = 4'd12,
     RT_GRANT     = 4'd13,
-    RT_DONE      = 4'd14
+    RT_DONE      = 4'd14,
+    RT_SENT      = 4'd15   // grant given, not yet sent by its agent's port
   } ckb_hn_rt_state_e;
 
   // EVICTION TRACKER
@@ -61,6 +62,9 @@ package ckb_hn_trk_pkg;
 
   // ANSWER QUEUE PER AGENT
   localparam int unsigned RspQDepth = 4;
+  // Grants of one agent between the decision and the pins: this queue, the port's two and the
+  // sent report
+  localparam int unsigned GrantSeqW = 3;
 
   // OTHER
   localparam logic [HnTrkW-1:0] NoTrk = '1;  // SF_REL names no tracker

@@ -48,6 +48,8 @@ module ckb_hn_trk_req
     output logic                        grant_valid_o,
     output logic        [   AgentW-1:0] grant_agent_o,
     output ckb_hn_rsp_t                 grant_o,
+    input  logic        [NumAgents-1:0] grant_sent_i,  // a grant left the port, a cycle ago
+    input  logic        [NumAgents-1:0] rsp_stall_i,   // the port holds no RSP credit
 
     // answers held for room behind which a later request of the line waits
     input  logic [NumReqTrk-1:0]                dat_wait_i,
@@ -336,27 +338,59 @@ module ckb_hn_trk_req
 
   // HELD ANSWERS
   // A decided answer that waits for its agent's room while a tracker is linked behind it is
-  // timed with the snoops and ends through the agent's link-down. The room is taken a cycle late
-  // and the link state not at all, which keeps these loads off the grant path. The snoop unit
-  // drops the report of an agent that is down.
+  // timed with the snoops and ends through the agent's link-down. A given grant is held while its
+  // port has no RSP credit. The room and the credit state are taken a cycle late and the link
+  // state not at all, which keeps these loads off the grant path. The snoop unit drops the report
+  // of an agent that is down.
   logic [NumAgents-1:0] room_late_q;
+  logic [NumAgents-1:0] stall_late_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      room_late_q <= '0;
+      room_late_q  <= '0;
+      stall_late_q <= '0;
     end else begin
-      room_late_q <= room_i;
+      room_late_q  <= room_i;
+      stall_late_q <= rsp_stall_i;
     end
   end
 
   for (genvar t = 0; t < NumReqTrk; t++) begin : g_held
     logic grant_wait;
+    logic sent_wait;
     logic data_wait;
     assign grant_wait = (rt_q[t] == RT_GRANT) && !tail_q[t];
+    assign sent_wait = (rt_q[t] == RT_SENT) && !tail_q[t];
     assign data_wait = (rt_q[t] == RT_MEM_WAIT) && !tail_q[t] && dat_wait_i[t];
     for (genvar a = 0; a < NumAgents; a++) begin : g_agent
       assign held_o[t][a] = (r_agent_q[t] == AgentW'(a)) &&
-          (data_wait || (grant_wait && !room_late_q[a]));
+          (data_wait || (grant_wait && !room_late_q[a]) || (sent_wait && stall_late_q[a]));
+    end
+  end
+
+  // GRANTS IN FLIGHT
+  // A get-ownership ends only once its port has sent the grant, so the next request of its line
+  // waits behind it until then. Grants of one agent leave in the order they were given, so each
+  // tracker keeps the number of its grant and the sent reports are counted. Both counts meet
+  // while the agent is down, as its queues are emptied then.
+  logic [NumAgents-1:0][GrantSeqW-1:0] given_q;
+  logic [NumAgents-1:0][GrantSeqW-1:0] sent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      given_q <= '0;
+      sent_q  <= '0;
+    end else begin
+      for (int unsigned a = 0; a < NumAgents; a++) begin
+        if (grant_valid_o && (grant_agent_o == AgentW'(a))) begin
+          given_q[a] <= given_q[a] + GrantSeqW'(1);
+        end
+        if (down_all[a]) begin
+          sent_q[a] <= given_q[a];
+        end else if (grant_sent_i[a]) begin
+          sent_q[a] <= sent_q[a] + GrantSeqW'(1);
+        end
+      end
     end
   end
 
@@ -457,6 +491,8 @@ module ckb_hn_trk_req
     logic h5_wake;
     logic retry_wake;
     logic chk_me;
+    logic [GrantSeqW-1:0] seq_q;
+    logic sent_me;
     ckb_hn_rt_state_e active_state;
     ckb_hn_rt_state_e decided_state;
 
@@ -470,6 +506,14 @@ module ckb_hn_trk_req
     assign retry_wake = retry_tick || ev_end_any ||
         (retire_valid_q && (retire_set == laddr_q[t][SetW-1:0]));
     assign chk_me = chk_valid && (chk_trk == ReqTrkW'(t));
+    assign sent_me = grant_sent_i[AgentIdxW'(r_agent_q[t])] &&
+        (sent_q[AgentIdxW'(r_agent_q[t])] == seq_q);
+
+    always_ff @(posedge clk_i) begin
+      if (granted) begin
+        seq_q <= given_q[AgentIdxW'(r_agent_q[t])];
+      end
+    end
 
     // first state of an active tracker, and the state after its decision
     always_comb begin
@@ -480,8 +524,10 @@ module ckb_hn_trk_req
       end else begin
         active_state = RT_ACQ;
       end
-      if (r_down[t] || granted) begin
+      if (r_down[t]) begin
         decided_state = RT_DONE;
+      end else if (granted) begin
+        decided_state = RT_SENT;
       end else if (r_kind_q[t] == KIND_GET_OWN) begin
         decided_state = RT_GRANT;
       end else begin
@@ -615,7 +661,14 @@ module ckb_hn_trk_req
           end
         end
         RT_GRANT: begin
-          if (r_down[t] || granted) begin
+          if (r_down[t]) begin
+            rt_d[t] = RT_DONE;
+          end else if (granted) begin
+            rt_d[t] = RT_SENT;
+          end
+        end
+        RT_SENT: begin
+          if (r_down[t] || sent_me) begin
             rt_d[t] = RT_DONE;
           end
         end
@@ -836,6 +889,11 @@ module ckb_hn_trk_req
   `CKB_COVER(c_chain, adm_valid_i && adm_chain)
   `CKB_COVER(c_evict_behind_active, victim && ev_chain)
   `CKB_COVER(c_h5_wake, applied && (applied_hit_o[NumReqTrk-1:0] != '0))
+
+  // A sent report comes only for a grant given and not yet reported
+  for (genvar a = 0; a < NumAgents; a++) begin : g_sent_assert
+    `CKB_ASSERT(a_sent_given, (grant_sent_i[a] && !down_all[a]) |-> (given_q[a] != sent_q[a]))
+  end
   // verilator lint_on SYNCASYNCNET
 
 endmodule
