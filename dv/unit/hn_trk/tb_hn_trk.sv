@@ -1240,6 +1240,18 @@ module tb_hn_trk;
     return (a == hold_agent) && !link_down[a] && (start >= 0) && (now < start + hold_len);
   endfunction
 
+  // The cycle from which answer i of agent a waits for its credits in this hold phase, or -1 when
+  // it does not wait
+  function automatic int held_from(int i, int a, int phase);
+    int from;
+    if (reqs[i].agent != a || reqs[i].adm_at < 0 || reqs[i].aborted || reqs[i].delivered ||
+        reqs[i].decided_at < 0)
+      return -1;
+    if (is_read(reqs[i].kind) && reqs[i].ready_at < 0) return -1;
+    from = is_read(reqs[i].kind) ? reqs[i].ready_at : reqs[i].decided_at;
+    return (from < phase) ? phase : from;
+  endfunction
+
   // An answer timeout is allowed once a decided answer of the agent has waited for its credits
   // for the timeout, with a later request of its line admitted behind it all that time.
   function automatic bit held_timeout_ok(int a, output bit is_rd);
@@ -1248,13 +1260,8 @@ module tb_hn_trk;
     is_rd = 1'b0;
     if (snp_timeout == 0 || a != hold_agent || phase < 0 || now > phase + hold_len + 8) return 1'b0;
     foreach (reqs[i]) begin
-      int from;
-      if (reqs[i].agent != a || reqs[i].adm_at < 0 || reqs[i].aborted || reqs[i].delivered ||
-          reqs[i].decided_at < 0)
-        continue;
-      if (is_read(reqs[i].kind) && reqs[i].ready_at < 0) continue;
-      from = is_read(reqs[i].kind) ? reqs[i].ready_at : reqs[i].decided_at;
-      if (from < phase) from = phase;
+      int from = held_from(i, a, phase);
+      if (from < 0) continue;
       foreach (reqs[j]) begin
         int since = from;
         if (reqs[j].line != reqs[i].line || reqs[j].adm_at <= reqs[i].adm_at || reqs[j].started)
@@ -1267,6 +1274,34 @@ module tb_hn_trk;
       end
     end
     return 1'b0;
+  endfunction
+
+  // A later request of the line that waits behind a held answer sees the agent's link go down
+  // within the timeout, one tick and the fault's pipeline.
+  localparam int HeldSlack = 16;
+  bit late_told[int];  // requests already reported as waiting too long
+
+  function automatic void check_held_late();
+    int bound = (snp_timeout + 1) * tick_period + HeldSlack;
+    int phase = hold_start(now);
+    if (snp_timeout == 0 || !holding(hold_agent)) return;
+    foreach (reqs[i]) begin
+      int from = held_from(i, hold_agent, phase);
+      if (from < 0 || reqs[i].range_err) continue;
+      foreach (reqs[j]) begin
+        int since = from;
+        if (reqs[j].line != reqs[i].line || reqs[j].adm_at <= reqs[i].adm_at ||
+            reqs[j].answered || reqs[j].aborted || late_told.exists(j))
+          continue;
+        if (reqs[j].adm_at > since) since = reqs[j].adm_at;
+        if (now - since > bound) begin
+          late_told[j] = 1'b1;
+          fail($sformatf("request %0d waits %0d cycles behind the held %s of request %0d %s", j,
+                         now - since, is_read(reqs[i].kind) ? "read data" : "grant", i,
+                         "with no timeout"));
+        end
+      end
+    end
   endfunction
 
   function automatic void check_wait(int id);
@@ -2285,6 +2320,7 @@ module tb_hn_trk;
         fail($sformatf("free trackers %0d and held trackers add up to %0d", trk_free, total));
     end
     check_wr_count();
+    if (hold_agent >= 0) check_held_late();
     for (int a = 0; a < NA; a++) begin
       grant_sent_nx[a] = rsp_valid[a] && rsp_ready[a] && (rsp[a].op == OP_GRANT);
     end
