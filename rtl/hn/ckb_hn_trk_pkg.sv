@@ -20,8 +20,7 @@ package ckb_hn_trk_pkg;
     RT_MEM_CHK   = 4'd11,
     RT_MEM_WAIT  = 4'd12,
     RT_GRANT     = 4'd13,
-    RT_DONE      = 4'd14,
-    RT_SENT      = 4'd15   // grant given, not yet sent by its agent's port
+    RT_DONE      = 4'd14
   } ckb_hn_rt_state_e;
 
   // EVICTION TRACKER

@@ -93,6 +93,7 @@ module ckb_hn_trk_req
   logic [NumReqTrk-1:0][WayW-1:0] r_way_q;
   logic [NumReqTrk-1:0][EvTrkW-1:0] r_ev_q;
   logic [NumReqTrk-1:0] r_wblock_q, r_wblock_d;
+  logic [NumReqTrk-1:0] r_out_q, r_out_d;  // grant given, not yet sent by the port
 
   logic [NumEvTrk-1:0][ReqTrkW-1:0] e_req_q;
   logic [NumEvTrk-1:0][WayW-1:0] e_way_q;
@@ -360,7 +361,7 @@ module ckb_hn_trk_req
     logic sent_wait;
     logic data_wait;
     assign grant_wait = (rt_q[t] == RT_GRANT) && !tail_q[t];
-    assign sent_wait = (rt_q[t] == RT_SENT) && !tail_q[t];
+    assign sent_wait = r_out_q[t] && !tail_q[t];
     assign data_wait = (rt_q[t] == RT_MEM_WAIT) && !tail_q[t] && dat_wait_i[t];
     for (genvar a = 0; a < NumAgents; a++) begin : g_agent
       assign held_o[t][a] = (r_agent_q[t] == AgentW'(a)) &&
@@ -369,10 +370,11 @@ module ckb_hn_trk_req
   end
 
   // GRANTS IN FLIGHT
-  // A get-ownership ends only once its port has sent the grant, so the next request of its line
-  // waits behind it until then. Grants of one agent leave in the order they were given, so each
-  // tracker keeps the number of its grant and the sent reports are counted. Both counts meet
-  // while the agent is down, as its queues are emptied then.
+  // A get-ownership retires only once its port has sent the grant, so the next request of its
+  // line waits behind it until then. Grants of one agent leave in the order they were given, so
+  // each tracker keeps the number of its grant and the sent reports are counted. Both counts meet
+  // while the agent is down, as its queues are emptied then. The wait is a flag beside the state,
+  // which keeps it out of the state's next-state logic.
   logic [NumAgents-1:0][GrantSeqW-1:0] given_q;
   logic [NumAgents-1:0][GrantSeqW-1:0] sent_q;
 
@@ -380,7 +382,9 @@ module ckb_hn_trk_req
     if (!rst_ni) begin
       given_q <= '0;
       sent_q  <= '0;
+      r_out_q <= '0;
     end else begin
+      r_out_q <= r_out_d;
       for (int unsigned a = 0; a < NumAgents; a++) begin
         if (grant_valid_o && (grant_agent_o == AgentW'(a))) begin
           given_q[a] <= given_q[a] + GrantSeqW'(1);
@@ -432,7 +436,7 @@ module ckb_hn_trk_req
   logic ret_any;
 
   for (genvar t = 0; t < NumReqTrk; t++) begin : g_ret_req
-    assign ret_req[t] = (rt_q[t] == RT_DONE) && !ending[t];
+    assign ret_req[t] = (rt_q[t] == RT_DONE) && !ending[t] && !r_out_q[t];
   end
 
   // One-hot grant unused
@@ -515,6 +519,8 @@ module ckb_hn_trk_req
       end
     end
 
+    assign r_out_d[t] = granted || (r_out_q[t] && !sent_me && !r_down[t]);
+
     // first state of an active tracker, and the state after its decision
     always_comb begin
       if (r_down[t]) begin
@@ -524,10 +530,8 @@ module ckb_hn_trk_req
       end else begin
         active_state = RT_ACQ;
       end
-      if (r_down[t]) begin
+      if (r_down[t] || granted) begin
         decided_state = RT_DONE;
-      end else if (granted) begin
-        decided_state = RT_SENT;
       end else if (r_kind_q[t] == KIND_GET_OWN) begin
         decided_state = RT_GRANT;
       end else begin
@@ -661,14 +665,7 @@ module ckb_hn_trk_req
           end
         end
         RT_GRANT: begin
-          if (r_down[t]) begin
-            rt_d[t] = RT_DONE;
-          end else if (granted) begin
-            rt_d[t] = RT_SENT;
-          end
-        end
-        RT_SENT: begin
-          if (r_down[t] || sent_me) begin
+          if (r_down[t] || granted) begin
             rt_d[t] = RT_DONE;
           end
         end
