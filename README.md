@@ -339,8 +339,8 @@ Its register header is `sw/include/ckb_hn_regs.h`. The ID register reads magic 0
 | One agent holding back its DAT out credits in the middle of a line: read latency and rate of the other agents, held against not held | the run without the hold | equal | `make test` (`test_hn_credit_depth`) |
 | Agent link-down to its acknowledge raised again, filter idle / other agents streaming on the walk's bank | 8,240 cycles plus drain | 1,032 / 8,155 | `make test` (`test_hn_review`) |
 | First acknowledge after reset | after the reset walk, within 1,040 cycles | 1,031 cycles | `make test` (`test_hn_link`) |
-| Setup slack at 575 MHz, slow corner, wires by fan-out / expected after layout | 0 ps | +17.0 / +224.0 ps | `make synth-hn` |
-| Cells, registers, RAM macros and area after synthesis | | 238,445 cells, 51,766 registers, 44 macros, 57,022 um2 | `make synth-hn` |
+| Setup slack at 575 MHz, slow corner, wires by fan-out / expected after layout | 0 ps | +1.7 / +219.0 ps | `make synth-hn` |
+| Cells, registers, RAM macros and area after synthesis | | 240,990 cells, 52,072 registers, 44 macros, 57,428 um2 | `make synth-hn` |
 | Full-line writes of the one-port bridge's RTL on agent 0, one ID, memory answering 40 cycles after each address: W channel after the first 200 lines, over 640 lines | 0.90 of 32 B/cycle | 1.000 | `make test` (`test_hn_sys_perf`) |
 | Full-line reads, the same set-up: R channel | 0.90 of 32 B/cycle | 1.000 | `make test` (`test_hn_sys_perf`) |
 | Link-down of an idle agent to its acknowledge raised again, the other three agents streaming through the bridge and CPUs (review case HN3) | 8,240 cycles | 7,964 | `make test` (`test_hn_sys_perf`) |
@@ -355,8 +355,8 @@ Its register header is `sw/include/ckb_hn_regs.h`. The ID register reads magic 0
 
 - The home node has not been laid out or checked for equivalence. `make synth-hn` shows hold at
   the fast corner before layout at -0.2 ps, which layout repairs on the bridge but was not run here.
-  Its setup margin with wires by fan-out is thin (+17.0 ps, worst path from the scheduler's
-  admission register into the request trackers), and synthesis moved that figure by about 100 ps
+  Its setup margin with wires by fan-out is thin (+1.7 ps, worst path from the memory read's check
+  stage into the request trackers' state), and synthesis moved that figure by about 100 ps
   between runs whose RTL differed only elsewhere. The RTL just before the grant's one-hot select
   missed by 93.8 ps on the path from the answer queues' room to an answer queue.
 - Seven of the home node's RTL cover properties are not reached by any test, and are listed with
