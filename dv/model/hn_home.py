@@ -351,6 +351,16 @@ class LineModel:
         self.states = after
         return True
 
+    def settle(self, cycle):
+        """Keeps every internal step that may have happened by now among the hypotheses."""
+        if self.broken:
+            return
+        try:
+            self.states = self._closure(self.states)
+        except ModelLimit as limit:
+            self.broken = True
+            self.home.error(cycle, f"model limit on line {self.line:#x}: {limit}; the line is no longer checked")
+
     def forced(self, states):
         """States after every internal step that is certain to happen eventually."""
         return self._closure(states)
@@ -736,6 +746,10 @@ class HnModel:
 
     # LINKS AND RESET
     def link_down(self, cycle, agent):
+        # A request decided while the link was up runs on as a dying one (step 3 under Link-down), so
+        # its line takes the steps that may have come before the fall ahead of the request ending.
+        for key in [k for k in self.open if k[0] == agent]:
+            self.lines[self.reqs[self.open[key]].line].settle(cycle)
         for key in [k for k in self.open if k[0] == agent]:
             req = self.reqs[self.open.pop(key)]
             req.dead = True
