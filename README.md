@@ -339,8 +339,8 @@ Its register header is `sw/include/ckb_hn_regs.h`. The ID register reads magic 0
 | One agent holding back its DAT out credits in the middle of a line: read latency and rate of the other agents, held against not held | the run without the hold | equal | `make test` (`test_hn_credit_depth`) |
 | Agent link-down to its acknowledge raised again, filter idle / other agents streaming on the walk's bank | 8,240 cycles plus drain | 1,032 / 8,155 | `make test` (`test_hn_review`) |
 | First acknowledge after reset | after the reset walk, within 1,040 cycles | 1,031 cycles | `make test` (`test_hn_link`) |
-| Setup slack at 575 MHz, slow corner, wires by fan-out / expected after layout | 0 ps | +1.7 / +219.0 ps | `make synth-hn` |
-| Cells, registers, RAM macros and area after synthesis | | 240,990 cells, 52,072 registers, 44 macros, 57,428 um2 | `make synth-hn` |
+| Setup slack at 575 MHz, slow corner, wires by fan-out / expected after layout | 0 ps | -96.6 / +203.0 ps, missed with wires by fan-out | `make synth-hn` |
+| Cells, registers, RAM macros and area after synthesis | | 242,077 cells, 52,072 registers, 44 macros, 57,366 um2 | `make synth-hn` |
 | Full-line writes of the one-port bridge's RTL on agent 0, one ID, memory answering 40 cycles after each address: W channel after the first 200 lines, over 640 lines | 0.90 of 32 B/cycle | 1.000 | `make test` (`test_hn_sys_perf`) |
 | Full-line reads, the same set-up: R channel | 0.90 of 32 B/cycle | 1.000 | `make test` (`test_hn_sys_perf`) |
 | Link-down of an idle agent to its acknowledge raised again, the other three agents streaming through the bridge and CPUs (review case HN3) | 8,240 cycles | 7,964 | `make test` (`test_hn_sys_perf`) |
@@ -355,9 +355,11 @@ Its register header is `sw/include/ckb_hn_regs.h`. The ID register reads magic 0
 
 - The home node has not been laid out or checked for equivalence. `make synth-hn` shows hold at
   the fast corner before layout at -0.2 ps, which layout repairs on the bridge but was not run here.
-  Its setup margin with wires by fan-out is thin (+1.7 ps, worst path from the memory read's check
-  stage into the request trackers' state), and synthesis moved that figure by about 100 ps
-  between runs whose RTL differed only elsewhere. The RTL just before the grant's one-hot select
+  With wires by fan-out it misses setup by 96.6 ps at 58 endpoints, all on the snoop pick from the
+  registered port room through the pick to the snoop output stage, a path that this release did not
+  change. Synthesis gave +17.0 ps and +1.7 ps on earlier states of the RTL that differed elsewhere,
+  so the figure moves by about 100 ps between runs, and the estimate after layout is +203.0 ps. No
+  register stage was added to that path. The RTL just before the grant's one-hot select
   missed by 93.8 ps on the path from the answer queues' room to an answer queue.
 - Seven of the home node's RTL cover properties are not reached by any test, and are listed with
   what was tried in `dv/coverage_waivers.txt`. Three of them (`c_rejoin`, `c_dato_no_credit`,
@@ -381,6 +383,21 @@ Its register header is `sw/include/ckb_hn_regs.h`. The ID register reads magic 0
   testbench binds the lock checker at four agents), and the lock unit drops without answer a
   message whose agent's link falls in the cycle after it was taken, which the interface
   specification allows but the lock section does not state.
+- While a lock-grant is kept for an agent whose answer queue is full, no lock message of any agent
+  is taken, so an agent that holds back its RSP credits after a hand-on stops the whole lock unit,
+  as a nearly full answer queue does. A lock message whose REQ credit has already come back can
+  still be decided after the removals of a link-down that began later. The lock checker's bounds
+  for overlapping link-downs are proved at two agents and 14 cycles only, and the lock unit's
+  testbench check of its ready output does not allow for kept lock-grants (found by reasoning).
+- A request that waits for a PENDING owner is not timed. If that owner's write-line cannot be
+  applied because its write entries hold write-acks that wait for its RSP credits, the request
+  waits without bound. A given grant counts as held while its port has no RSP credit, whatever
+  answers are queued ahead of it (both found by reasoning).
+- For one cycle after a `FAULT_STATUS` clear the bit reads 0 while `fault_irq_o` and
+  `fault_fatal_o` are still high. A clear now takes effect at the edge that ends its access phase,
+  so on both blocks the APB inputs reach the fault status registers, and on the home node the
+  scheduler's cap checks, in the same cycle. The bridge's layout meets timing with these paths, and
+  the home node was not laid out.
 - At reset one agent may hold every request tracker and every write entry. The independence of the
   agents' credits holds only once `TRK_CAP` and `WR_CAP` share them out, and a cap of 0 also stops
   the agent's releases behind its write-lines.
