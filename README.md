@@ -354,7 +354,7 @@ Its register header is `sw/include/ckb_hn_regs.h`. The ID register reads magic 0
 | Flush of the bridge under traffic with CPUs on the same lines, to the safe state | 4,000 cycles | 571 | `make test` (`test_hn_sys_links`) |
 | Mutants (deliberate test bugs) of the home node's eight units, 30 rows | 30 faults, at most 2 waived | 28 killed, 2 waived | `make mutants` |
 | Lines / branches reached, home node RTL, 11 points excluded | 90% / 90% | 99.4% / 98.6% | `make coverage` |
-| RTL cover properties of the home node hit | all, or listed | 103 of 110, the others listed | `make coverage` |
+| RTL cover properties of the home node hit | all, or listed | 104 of 111, the others listed | `make coverage` |
 | Lock unit properties at two agents / scheduler properties at three agents | all proved | 17 of 17, bounded at 10 to 14 cycles / 15 of 15: 13 unbounded, 2 bounded at 16 cycles | `make formal` |
 | Message model / cycle model, states explored | no error, no deadlock | 2,077,993 / 6,203,764 | `make model` |
 
