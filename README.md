@@ -240,10 +240,11 @@ reasoning or a probe.
 - `make formal` runs three SymbiYosys runs side by side (the write engine's nine tasks, the lock
   unit's eight and the scheduler's four), each with as many jobs as the machine has cores. A task's 900 s limit runs while it waits for a job, so on a machine with few cores the
   longest tasks (owner about 480 s and commit about 360 s on 8 cores) could time out. Separate runs
-  per task were tried and raced on the tool's shared status database, so they were dropped. In
-  one run on a loaded machine Yosys crashed (segmentation fault) while building the model of the
-  lock unit's lock_progress task, which then passed when the lock proofs were run again. The cause
-  was not found, and such a crash fails `make formal`.
+  per task were tried and raced on the tool's shared status database, so they were dropped. Yosys
+  crashed (segmentation fault) while building the model of one lock unit task in each of two runs
+  (lock_progress, then lock_live), and both passed when run again. The cause was not found.
+  `dv/formal/run.sh` therefore runs a task that ends in ERROR once more on its own and counts only
+  that second verdict, marking it in the summary. A FAIL is never run again.
 - The Murphi models leave out grant errors and the failed domains that faults in the bridge cause,
   so R2 is checked there only through the home's H10 and H11 refusals. The four-port build of the
   write-engine unit testbench runs the commit pick's port turns with unequal weights but does not
