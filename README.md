@@ -156,8 +156,9 @@ reasoning or a probe.
   than measured in full. At 380 ps the one-port layout missed hold at BC by 9.2 ps on outputs such as
   `s_rdata_o[49]`, so 340 ps was kept, and the inputs still take some hold buffers.
 - The equivalence checker gave no answer on the write trackers (`ckb_wr_trk`) of either variant
-  (inconclusive after 3,223 s and 3,145 s, run beside other jobs) since this release's changes to
-  that unit, so the chain from the RTL to the routed netlist is not closed there. Every other level
+  since this release's changes to that unit (inconclusive after 3,223 s and 3,145 s beside other
+  jobs, and after 2,382 s of a second one-port run on four threads), so the chain from the RTL to
+  the routed netlist is not closed there. Every other level
   is proved (`make equiv-hier`).
 - The routed netlist is proved against the synthesized netlist whole, register by register, not
   unit by unit, because the floorplan removes the drivers of module outputs that nothing reads and
