@@ -513,8 +513,10 @@ module ckb_hn_trk_req
     assign sent_me = grant_sent_i[AgentIdxW'(r_agent_q[t])] &&
         (sent_q[AgentIdxW'(r_agent_q[t])] == seq_q);
 
-    always_ff @(posedge clk_i) begin
-      if (granted) begin
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        seq_q <= '0;
+      end else if (granted) begin
         seq_q <= given_q[AgentIdxW'(r_agent_q[t])];
       end
     end
