@@ -39,9 +39,12 @@ set_load 3.9 [all_outputs]
 
 # RESET
 # The reset port is asynchronous to clk_i. Apart from the output gates below,
-# every path from it ends at a register, through the reset synchronizer, which
-# asserts at once and releases two edges later, so none of these is timed.
-set_false_path -from [get_ports rst_ni] -to [all_registers]
+# it reaches only the clear pins of the reset synchronizer, which asserts at
+# once and releases two edges later, so these arcs are not timed. The exception
+# names those pins, not every register cell, because synthesis builds the
+# register-to-register paths of the four-port variant far slower when every
+# register is named as an end point.
+set_false_path -from [get_ports rst_ni] -to [all_registers -async_pins]
 
 # The reset port also gates every ready, valid, credit and link handshake
 # output directly, so that they are low while it is low. These arcs are timed
