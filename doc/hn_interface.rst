@@ -377,6 +377,15 @@ response timeout. The request then ends without its answer, as a request of a do
 never times out. While no later request of its line waits, an answer waits for room without bound,
 and it delays only its own agent.
 
+A request or eviction that waits for a PENDING owner's release-class message is timed in the same
+way while an answer to that owner waits at its port for an RSP credit, because the owner's
+write-line or release may be held behind its own write-acks. Once it has waited ``SNP_TIMEOUT``
+ticks in that state, counted from the first tick at which both hold, the home takes the owner's
+link down and logs ``HFC_SNP_TIMEOUT`` with the owner as index. The wait then ends as at any
+link-down of an owner (see step 2 under Link-down), and the request runs on. While every answer to
+the owner finds its credit, the wait has no bound of its own, because the owner's message may then
+wait only for memory, which the memory response timeout bounds.
+
 Links
 -----
 
@@ -541,8 +550,9 @@ at every egress.
      - agent's link taken down, fatal in the log
    * - DAT in data parity on a write-line's beat
      - H10
-   * - snoop response timeout, or a grant or read data held for room at its agent's port while a
-       later request of its line waits behind it (see Credits)
+   * - snoop response timeout, a grant or read data held for room at its agent's port while a
+       later request of its line waits behind it, or a wait for a PENDING owner while an answer to
+       that owner waits for an RSP credit (see Credits)
      - agent's link taken down, fatal in the log
    * - memory ``RRESP`` not OKAY
      - data sent with error status, logged. The directory is updated as if the read had

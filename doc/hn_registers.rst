@@ -81,7 +81,8 @@ and the bits of agents that the instance does not have are reserved.
      - RW
      - 0x0000_0040
      - [7:0] prescaler ticks before an unanswered snoop times out, or a grant or read data held for
-       room at its agent's port while a later request of its line waits, 0 for never
+       room at its agent's port while a later request of its line waits, or a wait for a PENDING
+       owner while an answer to that owner waits for an RSP credit, 0 for never
    * - 0x024
      - ``MEM_TIMEOUT``
      - RW
@@ -333,8 +334,9 @@ raises ``fault_event_o``.
      - agent
    * - 7
      - ``HFC_SNP_TIMEOUT``
-     - snoop unanswered, or a grant or read data held for room at its agent's port while a later
-       request of its line waits, for ``SNP_TIMEOUT`` ticks
+     - snoop unanswered, a grant or read data held for room at its agent's port while a later
+       request of its line waits, or a wait for a PENDING owner while an answer to that owner waits
+       for an RSP credit, for ``SNP_TIMEOUT`` ticks
      - agent's link taken down, fatal
      - agent
    * - 8
