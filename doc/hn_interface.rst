@@ -368,23 +368,27 @@ other agents keep flowing, and requests of the other agents that wait on that ag
 behind its grant or read data on a line, end through the snoop response timeout (see Errors). The
 lock unit's shared answer room is the one exception (see Answers under Locks).
 
-A decided request whose grant or read data waits for room at its agent's port while a later
-request of the same line waits behind it is timed like a snoop. Once it has waited
-``SNP_TIMEOUT`` ticks in that state, counted from the first tick at which both hold, the home takes
-the agent's link down and logs ``HFC_SNP_TIMEOUT`` with that agent as index, fatal, as for a snoop
-response timeout. The request then ends without its answer, as a request of a down agent does
-(see step 3 under Link-down), and the later request runs on the line. A ``SNP_TIMEOUT`` of 0
-never times out. While no later request of its line waits, an answer waits for room without bound,
-and it delays only its own agent.
+The home times every wait in which a request can be held up by another agent's credits. Each
+wait below is timed like a snoop. Once it has lasted ``SNP_TIMEOUT`` ticks, counted from the first
+tick at which all its conditions hold, the home takes the agent named in the list down and logs
+``HFC_SNP_TIMEOUT`` with that agent as index, fatal, as for a snoop response timeout. A
+``SNP_TIMEOUT`` of 0 never times out. The timed waits are:
 
-A request or eviction that waits for a PENDING owner's release-class message is timed in the same
-way while an answer to that owner waits at its port for an RSP credit, because the owner's
-write-line or release may be held behind its own write-acks. Once it has waited ``SNP_TIMEOUT``
-ticks in that state, counted from the first tick at which both hold, the home takes the owner's
-link down and logs ``HFC_SNP_TIMEOUT`` with the owner as index. The wait then ends as at any
-link-down of an owner (see step 2 under Link-down), and the request runs on. While every answer to
-the owner finds its credit, the wait has no bound of its own, because the owner's message may then
-wait only for memory, which the memory response timeout bounds.
+- a decided request whose grant or read data waits for room at its agent's port while a later
+  request of the same line waits behind it, or while a request waits for a way of that line's set.
+  The agent is the requester, whose request then ends without its answer, as a request of a down
+  agent does (see step 3 under Link-down), and the waiting request runs on;
+- a request or eviction that waits for a PENDING owner's release-class message while an answer to
+  that owner waits at its port for an RSP credit, because the owner's write-line or release may be
+  held behind its own write-acks. The agent is the owner, and the wait ends as at any link-down of
+  an owner (see step 2 under Link-down);
+- a request that waits under H5 for its own requester's release-class message while a later
+  request of its line waits behind it and an answer to the requester waits for an RSP credit. The
+  agent is the requester, and its request ends when its turn comes (see step 3 under Link-down).
+
+Outside these states an answer waits for room without bound and delays only its own agent, and a
+wait for a release-class message has no bound of its own, because the message can then wait only
+for memory, which the memory response timeout bounds.
 
 Links
 -----
@@ -550,9 +554,7 @@ at every egress.
      - agent's link taken down, fatal in the log
    * - DAT in data parity on a write-line's beat
      - H10
-   * - snoop response timeout, a grant or read data held for room at its agent's port while a
-       later request of its line waits behind it, or a wait for a PENDING owner while an answer to
-       that owner waits for an RSP credit (see Credits)
+   * - snoop response timeout, or a timed wait of Credits that lasts ``SNP_TIMEOUT`` ticks
      - agent's link taken down, fatal in the log
    * - memory ``RRESP`` not OKAY
      - data sent with error status, logged. The directory is updated as if the read had

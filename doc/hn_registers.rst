@@ -80,9 +80,8 @@ and the bits of agents that the instance does not have are reserved.
      - ``SNP_TIMEOUT``
      - RW
      - 0x0000_0040
-     - [7:0] prescaler ticks before an unanswered snoop times out, or a grant or read data held for
-       room at its agent's port while a later request of its line waits, or a wait for a PENDING
-       owner while an answer to that owner waits for an RSP credit, 0 for never
+     - [7:0] prescaler ticks before an unanswered snoop, or a timed wait of the interface
+       specification's Credits section, times out, 0 for never
    * - 0x024
      - ``MEM_TIMEOUT``
      - RW
@@ -334,9 +333,8 @@ raises ``fault_event_o``.
      - agent
    * - 7
      - ``HFC_SNP_TIMEOUT``
-     - snoop unanswered, a grant or read data held for room at its agent's port while a later
-       request of its line waits, or a wait for a PENDING owner while an answer to that owner waits
-       for an RSP credit, for ``SNP_TIMEOUT`` ticks
+     - snoop unanswered, or a timed wait of the interface specification's Credits section, for
+       ``SNP_TIMEOUT`` ticks
      - agent's link taken down, fatal
      - agent
    * - 8
