@@ -1167,9 +1167,11 @@ A fatal fault or ``CMD.flush`` starts a flush:
    normally. W data of a burst accepted before the flush that arrives after resume is written
    normally, unless its domain is failed.
 2. Trackers that have not committed end without writing. Owned lines are released, outstanding
-   get-ownerships are released once granted, and lines not yet requested are dropped. Committed lines
-   wait for their write-ack and read trackers wait for their data. Releases and write-lines waiting
-   for credits are never ended by force.
+   get-ownerships are released once granted, and lines not yet requested are dropped. A
+   get-ownership already queued for its acquire credit counts as requested. It is still sent once
+   the credit comes back, also after the forced end, and is then handled as outstanding. Committed
+   lines wait for their write-ack and read trackers wait for their data. Releases and write-lines
+   waiting for credits are never ended by force.
 3. Snoops are answered throughout.
 4. After ``FLUSH_LIMIT`` cycles (reset 1,024) a write-ack or read data still outstanding is ended by
    force and its late arrival is dropped. A burst whose write-lines or data beats have not all left
@@ -1182,10 +1184,17 @@ A fatal fault or ``CMD.flush`` starts a flush:
 The flush limit is counted from the cycle the bridge enters the flush, and a limit of zero forces the
 end at once. The flush is complete when no write tracker but a parked one is busy, no read tracker
 waits for data, no ownership is held and nothing is outstanding on the fabric. Read data and pieces
-that wait for RREADY do not hold it open. It completes within ``FLUSH_LIMIT`` + 8 cycles of the
-``CMD.flush`` write's access phase or of the fatal fault's ``fault_event_o`` pulse (1,032 cycles at
-the reset limit), so within 4,000 cycles while ``FLUSH_LIMIT`` is at most 3,992. The bridge is then
-in the safe state.
+that wait for RREADY do not hold it open. The bridge is then in the safe state.
+
+The flush completes within ``FLUSH_LIMIT`` + 9 cycles of the ``CMD.flush`` write's access phase or
+of the fatal fault's ``fault_event_o`` pulse (1,033 cycles at the reset limit), or within 4 cycles
+of the last REQ or DAT out flit that the bridge sends after the forced end, whichever is later.
+After the forced end the bridge sends only the messages already due: get-ownerships queued for their
+credit, releases and write-lines waiting for credits, and the release that answers a grant taken
+just before the forced end, which leaves some 10 cycles after it. These messages leave as the
+fabric returns their credits, so they hold the flush open for as long as the fabric keeps those
+credits. Where they have all left within 3,996 cycles, the flush completes within 4,000 cycles for
+a ``FLUSH_LIMIT`` of at most 3,991.
 Ports accept requests again and answer each with SLVERR (every R beat, and one B per write burst after
 its W data) without fabric traffic, and snoops are still answered. Remaining W beats of earlier bursts
 are consumed and those bursts are answered at the pace the master sets.
