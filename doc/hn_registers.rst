@@ -205,7 +205,9 @@ Each configuration register is read by the units in the cycle after its write.
   trackers an agent holds takes none of them back, and its next request waits until it holds fewer
   than the new cap.
 - ``WR_CAP`` limits the write entries that one agent holds, from the admission of its write-line
-  until its write-ack leaves. A written value above 32 is stored as 32, and 0 stops the agent's
+  until its write-ack moves on to the agent's own answer queue. That queue and the port behind it
+  hold five answers, so an agent that holds back its RSP credits can have up to ``WR_CAP`` + 5
+  write-lines applied whose write-acks have not left. A written value above 32 is stored as 32, and 0 stops the agent's
   write-lines and the releases queued behind them. Out of reset one agent may hold every write
   entry, which keeps the bridge's full write rate. Lower caps share the entries out, so that an
   agent that holds back its write-acks keeps only its own entries. Lowering a cap takes no entry
