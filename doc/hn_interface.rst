@@ -375,16 +375,17 @@ tick at which all its conditions hold, the home takes the agent named in the lis
 ``SNP_TIMEOUT`` of 0 never times out. The timed waits are:
 
 - a decided request whose grant or read data waits for room at its agent's port while a later
-  request of the same line waits behind it, or while a request waits for a way of that line's set.
-  The agent is the requester, whose request then ends without its answer, as a request of a down
+  request or eviction of the same line waits behind it, or while a request waits for a way of that
+  line's set. The agent is the requester, whose request then ends without its answer, as a request of a down
   agent does (see step 3 under Link-down), and the waiting request runs on;
 - a request or eviction that waits for a PENDING owner's release-class message while an answer to
   that owner waits at its port for an RSP credit, because the owner's write-line or release may be
   held behind its own write-acks. The agent is the owner, and the wait ends as at any link-down of
   an owner (see step 2 under Link-down);
-- a request that waits under H5 for its own requester's release-class message while a later
-  request of its line waits behind it and an answer to the requester waits for an RSP credit. The
-  agent is the requester, and its request ends when its turn comes (see step 3 under Link-down).
+- a request that waits under H5 for its own requester's release-class message while an answer to
+  the requester waits for an RSP credit, and a later request or eviction of its line waits behind
+  it or a request waits for a way of its line's set. The agent is the requester, and its request
+  ends when its turn comes (see step 3 under Link-down).
 
 Outside these states an answer waits for room without bound and delays only its own agent, and a
 wait for a release-class message has no bound of its own, because the message can then wait only

@@ -17,7 +17,7 @@ Lock and unlock
 The unit takes one lock message per cycle from all agents together, and decides each one on the
 queues as the messages before it have left them. An agent's lock messages are taken in the order it
 sent them. They do not wait behind its write-lines, and an unlock is never held up by a memory write
-(review case HN4). Lock messages of several agents that wait to be taken are taken in rotation by
+(review case HN4). Its write-lines and releases do not wait behind its lock messages either. Lock messages of several agents that wait to be taken are taken in rotation by
 agent, so arrival order holds from the lock unit on, and a queue keeps the order in which the unit
 took its locks. The data that a lock protects is ordered by coherence, not by the lock.
 
