@@ -178,6 +178,7 @@ module ckb_hn
   logic [NumAgents-1:0][NumRspSrc-1:0] rsp_req_ready;
   logic [NumAgents-1:0] grant_sent;
   logic [NumAgents-1:0] rsp_stall;
+  logic [NumAgents-1:0] rsp_wait;
   logic [NumAgents-1:0] dato_req_valid;
   logic [NumAgents-1:0] dato_req_ready;
   logic [NumAgents-1:0] dato_rsv;
@@ -335,6 +336,7 @@ module ckb_hn
         .rsp_ready_o       (rsp_req_ready[a]),
         .grant_sent_o      (grant_sent[a]),
         .rsp_stall_o       (rsp_stall[a]),
+        .rsp_wait_o        (rsp_wait[a]),
         .dato_valid_i      (dato_req_valid[a]),
         .dato_i            (mem_dato),
         .dato_ready_o      (dato_req_ready[a]),
@@ -440,6 +442,7 @@ module ckb_hn
       .rsp_ready_i     (trk_rsp_ready),
       .grant_sent_i    (grant_sent),
       .rsp_stall_i     (rsp_stall),
+      .rsp_wait_i      (rsp_wait),
       .mrd_valid_o     (mrd_valid),
       .mrd_o           (mrd),
       .mrd_ready_i     (mrd_ready),

@@ -37,6 +37,7 @@ module ckb_hn_port_out
     output logic         [NumRspSrc-1:0] rsp_ready_o,
     output logic                         grant_sent_o,  // a table grant was sent a cycle ago
     output logic                         rsp_stall_o,   // up with no RSP credit
+    output logic                         rsp_wait_o,    // an answer had no RSP credit, a cycle ago
     input  logic                         dato_valid_i,
     input  ckb_hn_beat_t                 dato_i,
     output logic                         dato_ready_o,
@@ -218,19 +219,24 @@ module ckb_hn_port_out
 
   assign rsp_send = rsp_gnt_valid;
 
-  // The table ends a get-ownership on this report.
+  // The table ends a get-ownership on the sent report. While an answer here has no credit, the
+  // table times the waits for this agent's release-class messages.
   logic grant_sent_q;
+  logic rsp_wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       grant_sent_q <= 1'b0;
+      rsp_wait_q   <= 1'b0;
     end else begin
       grant_sent_q <= rsp_send && rsp_gnt[RspSrcTrk] && (rsp_pick.op == OP_GRANT);
+      rsp_wait_q   <= up_i && !rsp_avail && (rsp_cand != '0);
     end
   end
 
   assign grant_sent_o = grant_sent_q;
   assign rsp_stall_o  = up_i && !rsp_avail;
+  assign rsp_wait_o   = rsp_wait_q;
 
   always_comb begin
     rsp_pick = '0;

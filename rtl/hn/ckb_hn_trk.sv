@@ -42,6 +42,7 @@ module ckb_hn_trk
     input  logic        [NumAgents-1:0] rsp_ready_i,
     input  logic        [NumAgents-1:0] grant_sent_i,  // the port sent a grant, a cycle ago
     input  logic        [NumAgents-1:0] rsp_stall_i,   // the port holds no RSP credit
+    input  logic        [NumAgents-1:0] rsp_wait_i,    // an answer at the port had no RSP credit
 
     output logic           mrd_valid_o,
     output ckb_hn_mem_rd_t mrd_o,
@@ -71,19 +72,22 @@ module ckb_hn_trk
 
   localparam int unsigned AgentIdxW = (NumAgents > 1) ? $clog2(NumAgents) : 1;
 
-  // LINK-DOWN AND SNOOP ROOM
-  // The ports' snoop room is registered here, so that the snoop pick starts from flops of this
-  // unit.
+  // LINK-DOWN, SNOOP ROOM AND CREDIT WAITS
+  // The ports' snoop room and credit waits are registered here, so that the snoop pick and the
+  // wait timers start from flops of this unit.
   logic [NumAgents-1:0] down_q;
   logic [NumAgents-1:0] snp_open_q;
+  logic [NumAgents-1:0] rsp_wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       down_q <= '0;
       snp_open_q <= '0;
+      rsp_wait_q <= '0;
     end else begin
       down_q <= down_i;
       snp_open_q <= snp_room_i;
+      rsp_wait_q <= rsp_wait_i;
     end
   end
 
@@ -146,6 +150,7 @@ module ckb_hn_trk
       .grant_o           (grant),
       .grant_sent_i      (grant_sent_i),
       .rsp_stall_i       (rsp_stall_i),
+      .rsp_wait_i        (rsp_wait_q),
       .dat_wait_i        (dat_wait_i),
       .held_o            (held),
       .mrd_valid_o       (mrd_valid_o),
@@ -188,6 +193,7 @@ module ckb_hn_trk
       .busy_o            (snp_busy),
       .ret_o             (snp_ret),
       .held_i            (held),
+      .rsp_wait_i        (rsp_wait_q),
       .tick_i            (tick_i),
       .timeout_i         (snp_timeout_i),
       .tag_fault_o       (tag_fault),

@@ -50,8 +50,9 @@ module ckb_hn_trk_req
     output ckb_hn_rsp_t                 grant_o,
     input  logic        [NumAgents-1:0] grant_sent_i,  // a grant left the port, a cycle ago
     input  logic        [NumAgents-1:0] rsp_stall_i,   // the port holds no RSP credit
+    input  logic        [NumAgents-1:0] rsp_wait_i,    // an answer waits for an RSP credit
 
-    // answers held for room behind which a later request of the line waits
+    // answers held for room, and H5 waits, while another request waits on them
     input  logic [NumReqTrk-1:0]                dat_wait_i,
     output logic [NumReqTrk-1:0][NumAgents-1:0] held_o,
 
@@ -337,14 +338,50 @@ module ckb_hn_trk_req
     assign r_err[t] = r_range_q[t] || r_perr_q[t];
   end
 
+  // SET WAITS
+  // A request waits for a way of its set from the result that sends it to retry until a result
+  // gives it a way, so the wait spans its lookups in between. Every other request tracker of that
+  // set is marked a cycle later, which keeps the set compares off the state decode.
+  logic [NumReqTrk-1:0] set_wait;
+  logic [NumReqTrk-1:0] r_retry_q;
+  logic [NumReqTrk-1:0][NumReqTrk-1:0] same_set;
+  logic [NumReqTrk-1:0] crowd_d;
+  logic [NumReqTrk-1:0] crowd_q;  // a request waits for a way of this tracker's set
+
+  for (genvar t = 0; t < NumReqTrk; t++) begin : g_set_wait
+    assign set_wait[t] = (rt_q[t] == RT_RETRY) ||
+        (r_retry_q[t] && ((rt_q[t] == RT_ACQ) || (rt_q[t] == RT_ACQ_WAIT)));
+    assign same_set[t][t] = 1'b0;
+    for (genvar u = t + 1; u < NumReqTrk; u++) begin : g_pair
+      assign same_set[t][u] = (laddr_q[t][SetW-1:0] == laddr_q[u][SetW-1:0]);
+      assign same_set[u][t] = same_set[t][u];
+    end
+    assign crowd_d[t] = ((same_set[t] & set_wait) != '0);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_retry_q <= '0;
+      crowd_q   <= '0;
+    end else begin
+      r_retry_q <= set_wait;
+      crowd_q   <= crowd_d;
+    end
+  end
+
   // HELD ANSWERS
-  // A decided answer that waits for its agent's room while a tracker is linked behind it is
-  // timed with the snoops and ends through the agent's link-down. A given grant is held while its
-  // port has no RSP credit. The room and the credit state are taken a cycle late and the link
-  // state not at all, which keeps these loads off the grant path. The snoop unit drops the report
-  // of an agent that is down.
+  // A decided answer that waits for its agent's room, or an H5 wait while an answer to its agent
+  // waits for an RSP credit, is timed with the snoops and ends through the agent's link-down
+  // while a tracker is linked behind it or a request waits for a way of its set. A given grant is
+  // held while its port has no RSP credit. The room and the credit state are taken a cycle late
+  // and the link state not at all, which keeps these loads off the grant path. The snoop unit
+  // drops the report of an agent that is down.
   logic [NumAgents-1:0] room_late_q;
   logic [NumAgents-1:0] stall_late_q;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [NumReqTrk-1:0] held_by_set;  // read by a cover only
+  logic [NumReqTrk-1:0] held_in_h5;  // read by a cover only
+  // verilator lint_on UNUSEDSIGNAL
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -357,16 +394,23 @@ module ckb_hn_trk_req
   end
 
   for (genvar t = 0; t < NumReqTrk; t++) begin : g_held
+    logic queued;
     logic grant_wait;
     logic sent_wait;
     logic data_wait;
-    assign grant_wait = (rt_q[t] == RT_GRANT) && !tail_q[t];
-    assign sent_wait = r_out_q[t] && !tail_q[t];
-    assign data_wait = (rt_q[t] == RT_MEM_WAIT) && !tail_q[t] && dat_wait_i[t];
+    logic own_wait;
+    assign queued = !tail_q[t] || crowd_q[t];
+    assign grant_wait = (rt_q[t] == RT_GRANT);
+    assign sent_wait = r_out_q[t];
+    assign data_wait = (rt_q[t] == RT_MEM_WAIT) && dat_wait_i[t];
+    assign own_wait = (rt_q[t] == RT_OWN_WAIT);
     for (genvar a = 0; a < NumAgents; a++) begin : g_agent
-      assign held_o[t][a] = (r_agent_q[t] == AgentW'(a)) &&
-          (data_wait || (grant_wait && !room_late_q[a]) || (sent_wait && stall_late_q[a]));
+      assign held_o[t][a] = (r_agent_q[t] == AgentW'(a)) && queued &&
+          (data_wait || (grant_wait && !room_late_q[a]) || (sent_wait && stall_late_q[a]) ||
+           (own_wait && rsp_wait_i[a]));
     end
+    assign held_by_set[t] = (held_o[t] != '0) && tail_q[t];
+    assign held_in_h5[t]  = (held_o[t] != '0) && own_wait;
   end
 
   // GRANTS IN FLIGHT
@@ -888,6 +932,8 @@ module ckb_hn_trk_req
   `CKB_COVER(c_chain, adm_valid_i && adm_chain)
   `CKB_COVER(c_evict_behind_active, victim && ev_chain)
   `CKB_COVER(c_h5_wake, applied && (applied_hit_o[NumReqTrk-1:0] != '0))
+  `CKB_COVER(c_held_for_set, held_by_set != '0)
+  `CKB_COVER(c_held_in_h5, held_in_h5 != '0)
 
   // A sent report comes only for a grant given and not yet reported
   for (genvar a = 0; a < NumAgents; a++) begin : g_sent_assert

@@ -38,8 +38,9 @@ module ckb_hn_trk_snp
     output logic [NumTrk-1:0] busy_o,  // snoops to send or answer, or an owner wait
     output logic [NumTrk-1:0][NumAgents-1:0] ret_o,
 
-    // answer held for its agent's room while a later request of its line waits, agent one-hot
+    // answer or H5 wait held up by its agent while another request waits, agent one-hot
     input logic [NumReqTrk-1:0][NumAgents-1:0] held_i,
+    input logic [NumAgents-1:0] rsp_wait_i,  // an answer to the agent waits for an RSP credit
 
     input logic tick_i,
     input logic [7:0] timeout_i,
@@ -198,7 +199,8 @@ module ckb_hn_trk_snp
   assign snp_o = main_q.snp;
 
   // HELD ANSWERS
-  // A held answer ages on the tracker's snoop age, which is idle once the tracker's snoops end.
+  // A held answer or H5 wait ages on the tracker's snoop age, which is idle while the tracker has
+  // no snoops.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_q <= '0;
@@ -217,6 +219,9 @@ module ckb_hn_trk_snp
 
   // PER TRACKER STATE
   logic timeout_on;
+  logic [NumTrk-1:0] owner_stall;
+  logic [NumTrk-1:0][7:0] owner_age_q, owner_age_d;
+
   assign timeout_on = (timeout_i != '0);
 
   for (genvar t = 0; t < NumTrk; t++) begin : g_trk
@@ -250,6 +255,7 @@ module ckb_hn_trk_snp
       owner_d[t] = owner_q[t];
       wait_d[t] = wait_q[t] || (owner_pending != '0);
       age_d[t] = age_q[t];
+      owner_age_d[t] = owner_age_q[t];
 
       // owner's release applied, before or after its PENDING
       if (applied) begin
@@ -284,6 +290,13 @@ module ckb_hn_trk_snp
         age_d[t] = age_q[t] + 8'd1;
       end
 
+      // The owner wait has a count of its own, because the age may still run for other snoops.
+      if (!owner_stall[t]) begin
+        owner_age_d[t] = '0;
+      end else if (tick_i && (owner_age_q[t] != '1)) begin
+        owner_age_d[t] = owner_age_q[t] + 8'd1;
+      end
+
       if (load) begin
         todo_d[t] = load_todo_i & ~down_i;
         out_d[t] = '0;
@@ -294,6 +307,9 @@ module ckb_hn_trk_snp
         age_d[t] = '0;
       end
     end
+
+    // owner wait while an answer to the owner finds no RSP credit
+    assign owner_stall[t] = wait_q[t] && rsp_wait_i[AgentIdxW'(owner_q[t])];
 
     assign busy_o[t] = (todo_q[t] != '0) || (out_q[t] != '0) || wait_q[t];
     assign ret_o[t]  = ret_q[t];
@@ -308,6 +324,7 @@ module ckb_hn_trk_snp
       owner_q <= '0;
       wait_q  <= '0;
       age_q   <= '0;
+      owner_age_q <= '0;
     end else begin
       todo_q  <= todo_d;
       out_q   <= out_d;
@@ -316,6 +333,7 @@ module ckb_hn_trk_snp
       owner_q <= owner_d;
       wait_q  <= wait_d;
       age_q   <= age_d;
+      owner_age_q <= owner_age_d;
     end
   end
 
@@ -323,11 +341,14 @@ module ckb_hn_trk_snp
   // The silent agents of every tracker past the limit are reported once each, until their link
   // goes down. An agent is silent when its snoop is out, or still to send while its port has no
   // room. A snoop that waits only for its turn at the picker is not the agent's fault.
-  // A held answer past the limit reports its own agent in the same way.
+  // A held answer past the limit reports its own agent in the same way. An owner wait past the
+  // limit reports the owner a cycle later, which keeps its merge off the report's path.
   logic [NumAgents-1:0] silent;
   logic [NumAgents-1:0] late_out;
   logic [NumAgents-1:0] late_todo;
   logic [NumAgents-1:0] late_held;
+  logic [NumAgents-1:0] late_owner;
+  logic [NumAgents-1:0] late_owner_q;
 
   always_comb begin
     late_out  = '0;
@@ -346,8 +367,25 @@ module ckb_hn_trk_snp
     end
   end
 
+  always_comb begin
+    late_owner = '0;
+    for (int t = 0; t < NumTrk; t++) begin
+      if (timeout_on && owner_stall[t] && (owner_age_q[t] >= timeout_i)) begin
+        late_owner[AgentIdxW'(owner_q[t])] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_owner_q <= '0;
+    end else begin
+      late_owner_q <= late_owner & ~down_i;
+    end
+  end
+
   // Room is applied once per agent after the merge, which keeps the load on its flops low.
-  assign silent = late_out | (late_todo & ~open_i) | late_held;
+  assign silent = late_out | (late_todo & ~open_i) | late_held | late_owner_q;
 
   assign tmo_fault_o = silent & ~reported_q & ~down_i;
   assign reported_d  = (reported_q | tmo_fault_o) & ~down_i;
@@ -382,11 +420,13 @@ module ckb_hn_trk_snp
   `CKB_ASSERT(a_load_idle, load_valid_i |-> (out_q[TagIdxW'(load_tag_i)] == '0))
   `CKB_ASSERT(a_todo_out_apart, (todo_q & out_q) == '0)
   `CKB_ASSERT(a_pick_room, pick_take |-> open_i[AgentIdxW'(pick_out.agent)])
+  `CKB_ASSERT(a_wait_in_view, (wait_q & ~view_q) == '0)
   `CKB_COVER(c_timeout, tmo_fault_o != '0)
   `CKB_COVER(c_tag_fault, tag_fault_o != '0)
   `CKB_COVER(c_pending_owner, wait_q != '0)
   `CKB_COVER(c_pick_passes_full_agent, pick_take && ((todo_any & ~open_i & ~down_i) != '0))
   `CKB_COVER(c_timeout_before_send, (tmo_fault_o & ~open_i) != '0)
+  `CKB_COVER(c_owner_timeout, (tmo_fault_o & late_owner_q) != '0)
   // verilator lint_on SYNCASYNCNET
 
   for (genvar t = 0; t < NumReqTrk; t++) begin : g_held_assert
