@@ -241,10 +241,27 @@ its line that is waiting for its memory response. Its answer leaves after its da
 A get-ownership's tracker ends when its agent's port reports the grant sent to the pins, so the next
 tracker of its line stays linked behind it until then. The grants of one agent leave in the order
 they were given, so the tracker keeps a 3-bit number of its grant and each port report is counted.
-A decided tracker whose grant waits for room in its agent's answer queue, or waits in the queues
-toward the pins while the port holds no RSP credit, or whose read data waits at the memory port
-for its agent's DAT out credit, while another tracker is linked behind it, ages on its own snoop
-age and is reported with the snoop timeouts, so its agent's link goes down.
+A decided tracker is held up by its agent when its grant waits for room in its agent's answer
+queue, or waits in the queues toward the pins while the port holds no RSP credit, or when its read
+data waits at the memory port for its agent's DAT out credit. A tracker waiting under H5 is held up
+by its agent while the port reports that an answer to that agent waits for an RSP credit. A held-up
+tracker ages on its own snoop age, which is otherwise idle then, while another tracker is linked
+behind it or a request waits for a way of its set. It is reported with the snoop timeouts, so its
+agent's link goes down. The H5 wait is timed for a request waiting on its set as well, although the
+list of timed waits in the home node interface specification (section Credits) names only the
+later request of its line there.
+
+A request waits for a way from the result that sends it to retry until a result gives it one, over
+the lookups in between. The set fields of every pair of request trackers are compared, and each
+tracker is marked a cycle later when another one of its set waits for a way.
+
+An owner wait has a tick count of its own, because the tracker's snoop age may still be running for
+its other snoops. The count runs while the port reports that an answer to the owner waits for an
+RSP credit, and restarts from zero in any cycle in which either the report or the wait is absent.
+Past the snoop response timeout the owner is reported one cycle later than a late snoop would be,
+and its link-down ends the wait as it does for every owner. The port's report is a register, set
+while the link is up, an answer of either source is offered or queued, and the RSP credit count
+is zero.
 
 Snoop filter
 ------------
@@ -418,8 +435,9 @@ taken in the cycle it is offered.
      - ``rsp_valid``, ``rsp`` (``ckb_hn_rsp_t``), ``rsp_ready`` per agent
      - grants, error grants and write-acks, source 0 of the port
    * - ports to trk
-     - ``grant_sent``, ``rsp_stall`` per agent
-     - a grant of source 0 left for the pins a cycle ago, and the port is up with no RSP credit
+     - ``grant_sent``, ``rsp_stall``, ``rsp_wait`` per agent
+     - a grant of source 0 left for the pins a cycle ago, the port is up with no RSP credit, and an
+       answer of either source waited at the port for an RSP credit a cycle ago
    * - lock to ports
      - ``lrsp_valid``, ``lrsp`` (``ckb_hn_rsp_t``), ``lrsp_ready`` per agent
      - lock-grants, source 1 of the port
