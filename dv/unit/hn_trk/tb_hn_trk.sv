@@ -75,6 +75,20 @@ module tb_hn_trk;
   bit seq_lines;  // every request takes a line of its own
   bit one_per_cycle_check;
   int seed_offset;
+  // Scripted cases of the timed waits: one agent's answers wait for an RSP credit from cw_from on,
+  // dropping for three cycles at each cycle of cw_drops, until its link goes down.
+  bit directed;
+  bit [NA-1:0] rel_block;  // the agent's release-class messages are not admitted
+  int cw_agent;
+  int cw_from;
+  int cw_drops[$];
+  bit cw_done;
+  int timeout_at;  // cycle at which SNP_TIMEOUT is raised from 0, or -1
+  int tmo_agent;  // the one timeout expected, from cycle tmo_lo to tmo_hi
+  int tmo_lo;
+  int tmo_hi;
+  bit tmo_seen;
+  int tmo_at;
   int cover_need[string];
 
   // DUT PORTS
@@ -108,6 +122,7 @@ module tb_hn_trk;
   logic [NA-1:0] rsp_ready;
   logic [NA-1:0] grant_sent;
   logic [NA-1:0] rsp_stall;
+  logic [NA-1:0] rsp_wait;
   logic mrd_valid;
   ckb_hn_mem_rd_t mrd;
   logic mrd_ready;
@@ -161,6 +176,7 @@ module tb_hn_trk;
       .rsp_ready_i     (rsp_ready),
       .grant_sent_i    (grant_sent),
       .rsp_stall_i     (rsp_stall),
+      .rsp_wait_i      (rsp_wait),
       .mrd_valid_o     (mrd_valid),
       .mrd_o           (mrd),
       .mrd_ready_i     (mrd_ready),
@@ -205,6 +221,7 @@ module tb_hn_trk;
   logic [NA-1:0] rsp_ready_nx;
   logic [NA-1:0] grant_sent_nx;
   logic [NA-1:0] rsp_stall_nx;
+  logic [NA-1:0] rsp_wait_nx;
   logic [NA-1:0] down_nx;
   logic tick_nx;
 
@@ -556,6 +573,16 @@ module tb_hn_trk;
     seq_lines = 1'b0;
     one_per_cycle_check = 1'b0;
     seed_offset = 0;
+    directed = 1'b0;
+    rel_block = '0;
+    cw_agent = -1;
+    cw_from = 0;
+    cw_done = 1'b0;
+    timeout_at = -1;
+    tmo_agent = -1;
+    tmo_lo = 0;
+    tmo_hi = 0;
+    tmo_seen = 1'b0;
     case (test_name)
       "basic": begin
         num_reqs = 300;
@@ -808,7 +835,78 @@ module tb_hn_trk;
         reacq_pct = 10;
         cover_need["victim"] = 10;
       end
+      "owner_timeout", "owner_drop", "owner_never", "h5_timeout", "h5_drop", "h5_never",
+      "set_timeout", "set_drop", "set_never", "h5_set_timeout", "evict_owner_timeout":
+      directed_settings();
       default: fail($sformatf("unknown test %s", test_name));
+    endcase
+  endtask
+
+  // Every scripted case makes agent 1 the agent that others wait on, and the waits hold from
+  // cycle 400 on, well after their requests are in place. SNP_TIMEOUT is 24 ticks of 2 cycles.
+  task automatic directed_settings();
+    int restart;
+    directed = 1'b1;
+    req_pct = 0;
+    wb_pct = 0;
+    drop_pct = 0;
+    pending_pct = 0;
+    wl_pct = 100;
+    num_lines = 12;
+    sf_ready_pct = 100;
+    snp_ready_pct = 100;
+    rsp_ready_pct = 100;
+    mrd_ready_pct = 100;
+    mwr_ready_pct = 100;
+    tick_period = 2;
+    snp_timeout = 24;
+    cw_agent = 1;
+    cw_from = 400;
+    tmo_agent = 1;
+    restart = cw_from;
+    cover_need["directed_timeout"] = 1;
+    case (test_name)
+      "owner_timeout", "owner_drop", "owner_never", "evict_owner_timeout": begin
+        num_reqs = 2;
+        rel_block[1] = 1'b1;
+        if (test_name == "evict_owner_timeout") sf_ways = 1;
+      end
+      "h5_timeout", "h5_drop", "h5_never": begin
+        num_reqs = 3;
+        rel_block[1] = 1'b1;
+      end
+      "h5_set_timeout": begin
+        num_reqs = 5;
+        rel_block[1] = 1'b1;
+        sf_ways = 2;
+      end
+      default: begin
+        // The grants of agent 1 stay at its port throughout, and only its credit wait drops.
+        num_reqs = 3;
+        sf_ways = 2;
+        hold_agent = 1;
+        hold_first = 0;
+        hold_len = 1000000;
+        hold_gap = 1000000;
+      end
+    endcase
+    case (test_name)
+      "owner_drop", "h5_drop", "set_drop": begin
+        cw_drops = '{430, 460, 490};
+        restart = 493;  // the end of the last drop
+      end
+      default: ;
+    endcase
+    tmo_lo = restart + (snp_timeout - 1) * tick_period;
+    tmo_hi = restart + (snp_timeout + 1) * tick_period + 16;
+    case (test_name)
+      "owner_never", "h5_never", "set_never": begin
+        snp_timeout = 0;
+        timeout_at = 1200;
+        tmo_lo = timeout_at;
+        tmo_hi = timeout_at + 16;
+      end
+      default: ;
     endcase
   endtask
 
@@ -1072,13 +1170,16 @@ module tb_hn_trk;
     end
   endfunction
 
-  function automatic void new_request(int a, int want = -1);
+  function automatic void new_request(int a, int want = -1, int kind = -1);
     req_t r;
     int line;
     int pick;
     int total;
     int tries;
-    if (want >= 0) begin
+    if (kind >= 0) begin
+      line = want;
+      r.kind = ckb_hn_kind_e'(kind);
+    end else if (want >= 0) begin
       line = want;
       if (ag_rogue[a][line]) return;
       r.kind = (ag_state[a][line] == StS) ? KIND_GET_OWN : (chance(50) ? KIND_GET_OWN : KIND_RD_SHARED);
@@ -1314,6 +1415,7 @@ module tb_hn_trk;
   // LINK-DOWN
   function automatic void take_down(int a);
     link_down[a] = 1'b1;
+    if (a == cw_agent) cw_done = 1'b1;
     down_at[a] = now;
     walk_end[a] = now + walk_len;
     foreach (reqs[i]) begin
@@ -2015,6 +2117,57 @@ module tb_hn_trk;
     end
   endfunction
 
+  // SCRIPTED CASES
+  function automatic bit credit_wait(int a);
+    if (a != cw_agent || cw_done || link_down[a] || now < cw_from) return 1'b0;
+    foreach (cw_drops[i]) begin
+      if (now >= cw_drops[i] && now < cw_drops[i] + 3) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // The agent gives up a line it owns with a message that stays queued, and asks for it again.
+  function automatic void give_up_queued(int a, int line);
+    if (ag_state[a][line] != StO) fail($sformatf("agent %0d does not own line %0d yet", a, line));
+    send_msg(a, line, 1'b1, 1'b0);
+    ag_state[a][line] = StI;
+    new_request(a, line, KIND_GET_OWN);
+  endfunction
+
+  // Lines 0, 4 and 8 share set 0.
+  task automatic script();
+    if (now == timeout_at) snp_timeout_cfg <= 8'd24;
+    case (test_name)
+      "owner_timeout", "owner_drop", "owner_never": begin
+        if (now == 10) new_request(1, 0, KIND_GET_OWN);
+        if (now == 100) new_request(0, 0, KIND_RD_SHARED);
+      end
+      "evict_owner_timeout": begin
+        if (now == 10) new_request(1, 0, KIND_GET_OWN);
+        if (now == 100) new_request(0, 4, KIND_GET_OWN);
+      end
+      "h5_timeout", "h5_drop", "h5_never": begin
+        if (now == 10) new_request(1, 0, KIND_GET_OWN);
+        if (now == 60) give_up_queued(1, 0);
+        if (now == 100) new_request(0, 0, KIND_RD_SHARED);
+      end
+      "h5_set_timeout": begin
+        if (now == 10) new_request(1, 0, KIND_GET_OWN);
+        if (now == 14) new_request(1, 4, KIND_GET_OWN);
+        if (now == 60) begin
+          give_up_queued(1, 0);
+          give_up_queued(1, 4);
+        end
+        if (now == 100) new_request(0, 8, KIND_GET_OWN);
+      end
+      default: begin
+        if (now == 10) new_request(1, 0, KIND_GET_OWN);
+        if (now == 14) new_request(1, 4, KIND_GET_OWN);
+        if (now == 100) new_request(0, 8, KIND_GET_OWN);
+      end
+    endcase
+  endtask
+
   // INPUTS OF THE NEXT CYCLE
   task automatic drive_scheduler();
     int avail;
@@ -2063,7 +2216,7 @@ module tb_hn_trk;
       int a = (rel_rr + k) % NA;
       int m;
       if (k == 0 && chance(rel_hold_pct)) break;
-      if (link_down[a] || now < up_at[a] + 4 || rel_q[a].size() == 0) continue;
+      if (link_down[a] || now < up_at[a] + 4 || rel_q[a].size() == 0 || rel_block[a]) continue;
       if (obey_room && !rel_room) break;
       m = rel_q[a][0];
       if (msgs[m].is_wl && (!wr_free || wl_last)) continue;
@@ -2269,7 +2422,16 @@ module tb_hn_trk;
         HFC_SNP_TIMEOUT: begin
           if (int'(fault.index) < NA) tmo_fault_seen[fault.index]++;
           count("timeout_fault");
-          if (int'(fault.index) != silent_agent) begin
+          if (directed) begin
+            if (int'(fault.index) == tmo_agent && !tmo_seen && now >= tmo_lo && now <= tmo_hi) begin
+              tmo_seen = 1'b1;
+              tmo_at = now;
+              count("directed_timeout");
+            end else begin
+              fail($sformatf("snoop timeout names agent %0d, agent %0d expected from %0d to %0d",
+                             fault.index, tmo_agent, tmo_lo, tmo_hi));
+            end
+          end else if (int'(fault.index) != silent_agent) begin
             bit is_rd;
             if (held_timeout_ok(int'(fault.index), is_rd))
               count(is_rd ? "hold_timeout_read" : "hold_timeout_grant");
@@ -2321,6 +2483,8 @@ module tb_hn_trk;
     end
     check_wr_count();
     if (hold_agent >= 0) check_held_late();
+    if (directed && !tmo_seen && now == tmo_hi + 1)
+      fail($sformatf("no snoop timeout of agent %0d by cycle %0d", tmo_agent, tmo_hi));
     for (int a = 0; a < NA; a++) begin
       grant_sent_nx[a] = rsp_valid[a] && rsp_ready[a] && (rsp[a].op == OP_GRANT);
     end
@@ -2331,6 +2495,7 @@ module tb_hn_trk;
     drive_filter();
     drive_memory();
     drive_agents();
+    if (directed) script();
     drive_scheduler();
     sf_req_ready_nx = chance(sf_ready_pct);
     mrd_ready_nx = chance(mrd_ready_pct);
@@ -2339,7 +2504,13 @@ module tb_hn_trk;
       snp_ready_nx[a] = chance(snp_ready_pct);
       snp_room_nx[a] = chance(snp_room_pct);
       rsp_ready_nx[a] = !link_down[a] && chance(rsp_ready_pct) && !holding(a);
-      rsp_stall_nx[a] = !link_down[a] && holding(a);
+      if (directed) begin
+        rsp_stall_nx[a] = credit_wait(a);
+        rsp_wait_nx[a] = credit_wait(a);
+      end else begin
+        rsp_stall_nx[a] = !link_down[a] && holding(a);
+        rsp_wait_nx[a] = !link_down[a] && holding(a) && rsp_valid[a];
+      end
       down_nx[a] = link_down[a];
     end
     tick_nx = (tick_period != 0) && ((now % tick_period) == 0);
@@ -2365,6 +2536,7 @@ module tb_hn_trk;
     rsp_ready <= rsp_ready_nx;
     grant_sent <= grant_sent_nx;
     rsp_stall <= rsp_stall_nx;
+    rsp_wait <= rsp_wait_nx;
     down <= down_nx;
     tick <= tick_nx;
   endtask
@@ -2412,6 +2584,7 @@ module tb_hn_trk;
     rsp_ready = '0;
     grant_sent = '0;
     rsp_stall = '0;
+    rsp_wait = '0;
     mrd_ready = 1'b0;
     mrd_done_valid = 1'b0;
     mrd_done_trk = '0;
@@ -2535,6 +2708,9 @@ module tb_hn_trk;
     if (drain_max != 0)
       $display("hn_trk %s: link-down to drained and walked at most %0d cycles", test_name,
                drain_max);
+    if (directed && tmo_seen)
+      $display("hn_trk %s: snoop timeout of agent %0d at cycle %0d, expected from %0d to %0d",
+               test_name, tmo_agent, tmo_at, tmo_lo, tmo_hi);
     $display("hn_trk %s: requests %0d, messages %0d, evictions %0d, link-downs %0d", test_name,
              num_req_made, num_msg_made, num_ev_made, downs_done);
     foreach (cov[name]) $display("hn_trk %s: case %s %0d", test_name, name, cov[name]);
