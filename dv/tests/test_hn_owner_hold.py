@@ -10,6 +10,8 @@ from dv.model.hn_flit import LINE_BYTES, OP_GET_OWN, OP_RD_ONCE, OP_RD_SHARED, O
 LIMIT_US = 200
 WR_CAP_BASE = 0x140
 CAP_SHARE = 8  # trackers and write entries per agent
+ACK_ROOM = 5  # write-acks that the agent's answer queue and port hold beyond its write entries
+APPLIED = CAP_SHARE + ACK_ROOM  # write-lines applied while no write-ack can leave
 TICK_DIV = 1
 SNP_TIMEOUT = 32  # ticks
 
@@ -211,16 +213,18 @@ async def back_up_and_finish(env, owner, back_data, applied):
     await env.clear_faults()
     await env.finish()
     for number, (line, data) in enumerate(zip(back_lines(), back_data)):
-        # Only the write-lines admitted under WR_CAP were applied before the link went down.
+        # Only the write-lines that WR_CAP and the answer queue let in were applied before the link
+        # went down.
         expected = data if number < applied else env.core.initial(line)
-        kind = "written" if number < applied else f"discarded, since only {applied} were admitted under WR_CAP"
+        kind = "written" if number < applied else f"discarded, since only {applied} could be applied"
         assert env.memory.line(line) == expected, f"write-line {number} of {line:#x} should have been {kind}"
 
 
 # WRITE CAP WITH THE WRITE-ACKS HELD
 async def write_cap_held(dut, seed, owner):
-    """An agent whose write-acks wait for RSP credits keeps only its WR_CAP write entries, so only that
-    many of its write-lines are applied and only their release-class credits come back."""
+    """An agent whose write-acks wait for RSP credits keeps its WR_CAP write entries and the write-acks
+    that its answer queue and port hold, so only that many of its write-lines are applied and only
+    their release-class credits come back."""
     env = await bring_up(dut, seed)
     port = env.ports[owner]
     granted = port.pulses["rel"]
@@ -230,11 +234,11 @@ async def write_cap_held(dut, seed, owner):
     returned = port.pulses["rel"] - granted
     dut._log.info("agent %d's write-acks held: %d write-lines with a memory write, %d release-class credits back",
                   owner, written, returned)
-    assert written == CAP_SHARE, \
+    assert written == APPLIED, \
         f"{written} of agent {owner}'s write-lines reached memory while none of their write-acks could leave, " \
-        f"WR_CAP is {CAP_SHARE}"
-    assert returned == CAP_SHARE, \
-        f"{returned} release-class credits came back to agent {owner} for {CAP_SHARE} write-lines that could be applied"
+        f"WR_CAP is {CAP_SHARE} and {ACK_ROOM} write-acks may wait beyond it"
+    assert returned == APPLIED, \
+        f"{returned} release-class credits came back to agent {owner} for {APPLIED} write-lines that could be applied"
     give_back(env.core, owner, "rsp")
     await env.finish()
 
@@ -260,7 +264,7 @@ async def pending_owner(dut, seed, owner, requester, op):
     assert codes == [HFC["SNP_TIMEOUT"]], f"fault codes {codes}, one HFC_SNP_TIMEOUT expected"
     others = [number for a, number in enumerate(links_lost(env, lost)) if a != owner]
     assert others == [0, 0, 0], f"other agents lost their links {others} times"
-    await back_up_and_finish(env, owner, back_data, CAP_SHARE)
+    await back_up_and_finish(env, owner, back_data, APPLIED)
 
 
 # CREDITS BACK BEFORE THE COUNT ENDS
@@ -354,7 +358,7 @@ async def own_read_held(dut, seed, owner, requester):
     assert others == [0, 0, 0], f"other agents lost their links {others} times"
     late = [cycle for cycle, _, _ in env.core.flits("dato", agent=owner, since=own_sent)]
     assert not late, f"agent {owner} got data at {late} for a read-shared that ended at its link-down"
-    await back_up_and_finish(env, owner, back_data, CAP_SHARE)
+    await back_up_and_finish(env, owner, back_data, APPLIED)
 
 
 # TESTS
