@@ -20,6 +20,7 @@ from dv.model.hn_flit import (
 LIMIT_US = 200
 WR_CAP_BASE = 0x140
 CAP_SHARE = 8  # four agents share the 32 request trackers and 32 write entries
+ACK_ROOM = 5  # write-acks that an agent's answer queue and port hold beyond its write entries
 TICK_DIV = 2
 SNP_TIMEOUT = 40  # ticks, so 80 cycles
 TIMEOUT_CYCLES = SNP_TIMEOUT * TICK_DIV
@@ -508,13 +509,13 @@ async def others_beside_held_write_acks(dut, seed):
 
 # WRITE CAP WITH WRITE-ACKS WAITING
 async def write_cap(dut, seed):
-    """The holder writes back one line more than its write cap while it takes no RSP flit. Every entry it
-    holds keeps its write-ack, so the last write-line waits until the credits come back."""
+    """The holder writes back one line more than its write cap and the write-acks that its answer queue
+    and port hold, while it takes no RSP flit. The last write-line waits until the credits come back."""
     env = await bring_up(dut, seed)
     holder = env.cpu(HOLDER)
     spent = await spend(env, HOLDER, "rsp", LinePool(POOL_BASE))
     issued = env.memory.counts["aw"]
-    for line in spent[:CAP_SHARE + 1]:
+    for line in spent[:CAP_SHARE + ACK_ROOM + 1]:
         holder.write_back(line)
     await env.cycles(QUIET)
     written = env.memory.counts["aw"] - issued
@@ -522,10 +523,11 @@ async def write_cap(dut, seed):
     give_back(env.core, HOLDER, "rsp")
     await env.wait_for(lambda: not holder.wr_pending, PROMPT_LIMIT, f"agent {HOLDER}'s write-acks")
     dut._log.info("write cap %d: %d of %d write-lines written while %d write-acks waited", CAP_SHARE, written,
-                  CAP_SHARE + 1, waiting)
+                  CAP_SHARE + ACK_ROOM + 1, waiting)
     await env.finish()
-    assert written == CAP_SHARE, f"{written} write-lines of agent {HOLDER} written with no write-ack sent, " \
-                                 f"its write cap is {CAP_SHARE}"
+    assert written == CAP_SHARE + ACK_ROOM, \
+        f"{written} write-lines of agent {HOLDER} written with no write-ack sent, its write cap is {CAP_SHARE} " \
+        f"and {ACK_ROOM} write-acks may wait beyond it"
 
 
 # TESTS
@@ -615,5 +617,5 @@ async def others_answered_beside_held_write_acks(dut):
 
 @cocotb.test(timeout_time=LIMIT_US, timeout_unit="us")
 async def write_cap_holds_with_write_acks_waiting(dut):
-    """A write-line past the write cap waits while the agent's write-acks wait for RSP credits."""
+    """A write-line past the write cap and the answer queue's room waits while write-acks wait."""
     await write_cap(dut, 712)
