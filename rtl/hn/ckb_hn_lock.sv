@@ -86,16 +86,32 @@ module ckb_hn_lock
     assign node_down[n] = down_i[n/LocksPerAgent];
   end
 
+  // Pointers decoded straight from the registers, so a hand-off selects its heir and the heir's
+  // agent with an AND-OR instead of a multiplexer behind a multiplexer.
+  logic [ NumNodes-1:0] next_node [NumNodes];  // node that node n points to
+  logic [NumAgents-1:0] next_agent[NumNodes];  // agent of that node
+
+  for (genvar n = 0; n < NumNodes; n++) begin : g_next
+    for (genvar m = 0; m < NumNodes; m++) begin : g_node
+      assign next_node[n][m] = (node_next_q[n] == NodeW'(m));
+    end
+    for (genvar a = 0; a < NumAgents; a++) begin : g_agent
+      assign next_agent[n][a] = (AgentW'(node_next_q[n] >> SlotW) == AgentW'(a));
+    end
+  end
+
   // New node written by the decision stage
   logic                 alloc;
-  logic [    NodeW-1:0] alloc_idx;
+  logic [ NumNodes-1:0] alloc_sel;
   logic [LineAddrW-1:0] alloc_laddr;
   logic [     TxnW-1:0] alloc_txn;
 
   always_ff @(posedge clk_i) begin
-    if (alloc) begin
-      node_laddr_q[alloc_idx] <= alloc_laddr;
-      node_txn_q[alloc_idx]   <= alloc_txn;
+    for (int unsigned n = 0; n < NumNodes; n++) begin
+      if (alloc && alloc_sel[n]) begin
+        node_laddr_q[n] <= alloc_laddr;
+        node_txn_q[n]   <= alloc_txn;
+      end
     end
   end
 
@@ -127,7 +143,7 @@ module ckb_hn_lock
       msg_q <= msg_i;
       in_window_q <= (msg_page >= cfg_i.lock_base) && (msg_page <= cfg_i.lock_limit);
       for (int unsigned n = 0; n < NumNodes; n++) begin
-        if (alloc && (alloc_idx == NodeW'(n))) begin
+        if (alloc && alloc_sel[n]) begin
           match_q[n] <= (alloc_laddr == msg_i.laddr);
         end else begin
           match_q[n] <= (node_laddr_q[n] == msg_i.laddr);
@@ -138,46 +154,57 @@ module ckb_hn_lock
 
   // LINK-DOWN REMOVAL
   // The nodes of agents whose link is down are removed one per cycle, in cycles without a
-  // message, lowest node first. The next candidate is chosen a cycle ahead.
+  // message, lowest node first. The next candidate is chosen a cycle ahead and kept one-hot.
   logic                 rm_valid_q;
-  logic [    NodeW-1:0] rm_idx_q;
+  logic [ NumNodes-1:0] rm_sel_q;  // zero while no removal is pending
+  logic [    NodeW-1:0] rm_idx;
   logic                 rm_go;
-  logic                 rm_hands;
+  logic                 rm_hands;  // hands a lock to an agent whose link is up
   logic                 rm_keeps;
-  logic [   AgentW-1:0] rm_heir;  // agent of the node behind the one removed
+  logic [NumAgents-1:0] rm_heir;  // agent of the node behind the one removed
+  logic [NumAgents-1:0] rm_keep_to;
   logic [NumAgents-1:0] ans_space_q;
   logic [MaxAgents-1:0] space_all;
   logic [ NumNodes-1:0] rm_cand;
   logic [ NumNodes-1:0] rm_first;
   logic                 rm_found;
-  logic [    NodeW-1:0] rm_next_idx;
+  logic                 rm_node_valid;
+  logic                 rm_node_held;
+  logic                 rm_node_tail;
+  logic [    NodeW-1:0] rm_next;
+  logic [LineAddrW-1:0] rm_laddr;
 
+  assign rm_cand  = node_valid_q & node_down & ~rm_sel_q;
+  assign rm_first = rm_cand & (~rm_cand + 1'b1);
+  assign rm_found = |rm_cand;
+  assign rm_idx   = node_index(rm_sel_q);
+
+  // removed node's fields
   always_comb begin
-    rm_cand = node_valid_q & node_down;
-    if (rm_valid_q) begin
-      rm_cand[rm_idx_q] = 1'b0;
+    rm_next  = '0;
+    rm_laddr = '0;
+    rm_heir  = '0;
+    for (int unsigned n = 0; n < NumNodes; n++) begin
+      if (rm_sel_q[n]) begin
+        rm_next  = rm_next | node_next_q[n];
+        rm_laddr = rm_laddr | node_laddr_q[n];
+        rm_heir  = rm_heir | next_agent[n];
+      end
     end
   end
 
-  assign rm_first = rm_cand & (~rm_cand + 1'b1);
-  assign rm_found = |rm_cand;
-  assign rm_next_idx = node_index(rm_first);
-
-  // A removal never waits for room. A hand-off to an agent whose answer queue is full keeps its
-  // lock-grant with the new holder instead.
-  assign space_all = MaxAgents'(ans_space_q);
-  assign rm_heir = AgentW'(node_next_q[rm_idx_q] >> SlotW);
-  assign rm_hands = node_held_q[rm_idx_q] && !node_tail_q[rm_idx_q] && !down_all[rm_heir];
+  assign rm_node_valid = |(rm_sel_q & node_valid_q);
+  assign rm_node_held  = |(rm_sel_q & node_held_q);
+  assign rm_node_tail  = |(rm_sel_q & node_tail_q);
   assign rm_go = rm_valid_q && !msg_valid_q;
-  assign rm_keeps = rm_go && node_valid_q[rm_idx_q] && rm_hands && !space_all[rm_heir];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rm_valid_q <= 1'b0;
-      rm_idx_q   <= '0;
+      rm_sel_q   <= '0;
     end else if (!rm_valid_q || rm_go) begin
       rm_valid_q <= rm_found;
-      rm_idx_q   <= rm_next_idx;
+      rm_sel_q   <= rm_first;
     end
   end
 
@@ -188,6 +215,7 @@ module ckb_hn_lock
   // Its agent's link going down drops it.
   logic [ NumNodes-1:0] node_space;
   logic [ NumNodes-1:0] kept_ready;
+  logic [ NumNodes-1:0] kept_first;  // lowest ready node of each agent
   logic [ NumNodes-1:0] kept_pick;
   logic [NumAgents-1:0] kept_go;
   logic                 kept_any;
@@ -203,9 +231,11 @@ module ckb_hn_lock
     logic [LocksPerAgent-1:0] ready;
     logic                     slot;  // no decision pushes to this agent
 
-    assign slot = !msg_valid_q && !(rm_valid_q && (rm_heir == AgentW'(a)));
+    assign slot = !msg_valid_q && !rm_heir[a];
     assign ready = kept_ready[a*LocksPerAgent+:LocksPerAgent];
-    assign kept_pick[a*LocksPerAgent+:LocksPerAgent] = slot ? (ready & (~ready + 1'b1)) : '0;
+    assign kept_first[a*LocksPerAgent+:LocksPerAgent] = ready & (~ready + 1'b1);
+    assign kept_pick[a*LocksPerAgent+:LocksPerAgent] =
+        slot ? kept_first[a*LocksPerAgent+:LocksPerAgent] : '0;
     assign kept_go[a] = slot && (|ready);
   end
 
@@ -226,19 +256,27 @@ module ckb_hn_lock
   logic [   NodeW-1:0] tail_idx;
   logic                rm_live;
   logic [NumNodes-1:0] pred;
-  logic [   NodeW-1:0] pred_idx;
   logic                pred_found;
+  logic                unlock_live;
 
-  // answer of this cycle, to one agent
-  logic                ans_valid;
-  logic [  AgentW-1:0] ans_agent;
-  ans_t                ans;
-  logic                lock_err;
-  logic                stale;
+  logic [ NumNodes-1:0] hand_sel;  // holder that hands its lock on
+  logic [ NumNodes-1:0] heir_node;  // node that takes the lock
+  logic [NumAgents-1:0] heir_agent;
+  logic [     TxnW-1:0] heir_txn;
+
+  // answers of this cycle, at most one
+  logic                 lock_answer;
+  logic [NumAgents-1:0] ans_to;
+  logic                 ans_valid;
+  logic [   AgentW-1:0] ans_agent;
+  ans_t                 ans;
+  logic                 lock_err;
+  logic                 stale;
 
   assign msg_agent = msg_q.agent;
   assign msg_live  = msg_valid_q && !down_all[msg_agent];
-  assign rm_live   = rm_go && node_valid_q[rm_idx_q];
+  assign rm_live   = rm_go && rm_node_valid;
+  assign unlock_live = msg_live && msg_q.unlock;
 
   for (genvar n = 0; n < NumNodes; n++) begin : g_own
     assign own[n] = (msg_agent == AgentW'(n / LocksPerAgent));
@@ -265,14 +303,71 @@ module ckb_hn_lock
   assign free_idx   = node_index(free_first);
   assign held_idx   = node_index(held_own);
   assign tail_idx   = node_index(live & node_tail_q);
-  assign pred_idx   = node_index(pred);
   assign pred_found = |pred;
 
   // the node that points to the node being removed
   for (genvar n = 0; n < NumNodes; n++) begin : g_pred
-    assign pred[n] = node_valid_q[n] && !node_tail_q[n] && (node_next_q[n] == rm_idx_q);
+    assign pred[n] = node_valid_q[n] && !node_tail_q[n] && (|(next_node[n] & rm_sel_q));
   end
 
+  // HAND-OFF
+  // An unlock and a removal never meet in one cycle, so one heir serves both.
+  assign hand_sel = ((unlock_live ? held_own : '0) | (rm_go ? rm_sel_q : '0)) &
+      node_valid_q & node_held_q & ~node_tail_q;
+
+  always_comb begin
+    heir_node  = '0;
+    heir_agent = '0;
+    for (int unsigned n = 0; n < NumNodes; n++) begin
+      if (hand_sel[n]) begin
+        heir_node  = heir_node | next_node[n];
+        heir_agent = heir_agent | next_agent[n];
+      end
+    end
+  end
+
+  always_comb begin
+    heir_txn = '0;
+    for (int unsigned n = 0; n < NumNodes; n++) begin
+      if (heir_node[n]) begin
+        heir_txn = heir_txn | node_txn_q[n];
+      end
+    end
+  end
+
+  // A removal never waits for room. A hand-off to an agent whose answer queue is full keeps its
+  // lock-grant with the new holder instead.
+  assign space_all = MaxAgents'(ans_space_q);
+  assign rm_hands = !msg_valid_q && (|(heir_agent & ~down_i));
+  assign rm_keep_to = msg_valid_q ? '0 : (heir_agent & ~down_i & ~ans_space_q);
+  assign rm_keeps = |rm_keep_to;
+
+  // ANSWERS
+  // Each queue's push is decided from its own terms, so no agent number is compared late.
+  assign lock_err = msg_live && !msg_q.unlock && (!in_window_q || waits || !has_free);
+  assign lock_answer = msg_live && !msg_q.unlock && (lock_err || !any_node);
+  assign stale = unlock_live && !holds;
+
+  for (genvar a = 0; a < NumAgents; a++) begin : g_ans_to
+    assign ans_to[a] = (lock_answer && (msg_agent == AgentW'(a))) ||
+        (heir_agent[a] && !down_i[a] && (msg_valid_q || ans_space_q[a]));
+  end
+
+  always_comb begin
+    ans_agent = '0;
+    for (int unsigned a = 0; a < NumAgents; a++) begin
+      if (ans_to[a]) begin
+        ans_agent = ans_agent | AgentW'(a);
+      end
+    end
+  end
+
+  assign ans_valid = |ans_to;
+  assign ans.err   = lock_err;
+  assign ans.txn   = (msg_valid_q && !msg_q.unlock) ? msg_q.txn : heir_txn;
+  assign ans.laddr = msg_valid_q ? msg_q.laddr : rm_laddr;
+
+  // NODE UPDATE
   always_comb begin
     node_valid_d = node_valid_q;
     node_held_d  = node_held_q;
@@ -280,20 +375,12 @@ module ckb_hn_lock
     node_kept_d  = node_kept_q & ~node_down & ~kept_pick;
     node_next_d  = node_next_q;
     alloc        = 1'b0;
-    alloc_idx    = free_idx;
+    alloc_sel    = free_first;
     alloc_laddr  = msg_q.laddr;
     alloc_txn    = msg_q.txn;
-    ans_valid    = 1'b0;
-    ans_agent    = msg_agent;
-    ans          = '{err: 1'b0, txn: msg_q.txn, laddr: msg_q.laddr};
-    lock_err     = 1'b0;
-    stale        = 1'b0;
 
     if (msg_live && !msg_q.unlock) begin
       // LOCK
-      lock_err  = !in_window_q || waits || !has_free;
-      ans_valid = lock_err || !any_node;
-      ans.err   = lock_err;
       if (!lock_err) begin
         alloc = 1'b1;
         node_valid_d[free_idx] = 1'b1;
@@ -306,37 +393,22 @@ module ckb_hn_lock
       end
     end else if (msg_live) begin
       // UNLOCK
-      stale = !holds;
-      if (holds) begin
-        node_valid_d[held_idx] = 1'b0;
-        if (!node_tail_q[held_idx]) begin
-          node_held_d[node_next_q[held_idx]] = 1'b1;
-          ans_valid = 1'b1;
-          ans_agent = AgentW'(node_next_q[held_idx] >> SlotW);
-          ans.txn = node_txn_q[node_next_q[held_idx]];
-        end
-      end
+      node_valid_d = node_valid_d & ~held_own;
+      node_held_d  = node_held_d | heir_node;
     end else if (rm_live) begin
       // REMOVAL
-      node_valid_d[rm_idx_q] = 1'b0;
-      ans_agent = rm_heir;
-      ans.txn = node_txn_q[node_next_q[rm_idx_q]];
-      ans.laddr = node_laddr_q[rm_idx_q];
-      if (node_held_q[rm_idx_q]) begin
-        if (!node_tail_q[rm_idx_q]) begin
-          node_held_d[node_next_q[rm_idx_q]] = 1'b1;
-          node_kept_d[node_next_q[rm_idx_q]] = rm_keeps;
-          ans_valid = !rm_keeps;
-        end
+      node_valid_d = node_valid_d & ~rm_sel_q;
+      if (rm_node_held) begin
+        node_held_d = node_held_d | heir_node;
+        node_kept_d = (node_kept_d & ~heir_node) | (rm_keeps ? heir_node : '0);
       end else if (pred_found) begin
-        node_next_d[pred_idx] = node_next_q[rm_idx_q];
-        node_tail_d[pred_idx] = node_tail_q[rm_idx_q];
+        for (int unsigned n = 0; n < NumNodes; n++) begin
+          if (pred[n]) begin
+            node_next_d[n] = rm_next;
+            node_tail_d[n] = rm_node_tail;
+          end
+        end
       end
-    end
-
-    // no answer to an agent whose link is down
-    if (down_all[ans_agent]) begin
-      ans_valid = 1'b0;
     end
   end
 
@@ -367,7 +439,6 @@ module ckb_hn_lock
   logic [NumAgents-1:0] ans_push_ready;
   logic [NumAgents-1:0] ans_ready;
   logic [  AnsCntW-1:0] ans_count      [NumAgents];
-  logic [  AnsCntW-1:0] ans_next       [NumAgents];
   ans_t                 ans_head       [NumAgents];
 
   for (genvar a = 0; a < NumAgents; a++) begin : g_ans
@@ -379,14 +450,14 @@ module ckb_hn_lock
       kept_txn   = '0;
       kept_laddr = '0;
       for (int unsigned k = 0; k < LocksPerAgent; k++) begin
-        if (kept_pick[a*LocksPerAgent+k]) begin
+        if (kept_first[a*LocksPerAgent+k]) begin
           kept_txn   = kept_txn | node_txn_q[a*LocksPerAgent+k];
           kept_laddr = kept_laddr | node_laddr_q[a*LocksPerAgent+k];
         end
       end
     end
 
-    assign ans_push[a] = (ans_valid && (ans_agent == AgentW'(a))) || kept_go[a];
+    assign ans_push[a] = ans_to[a] || kept_go[a];
     assign push_data   = kept_go[a] ? ans_t'{err: 1'b0, txn: kept_txn, laddr: kept_laddr} : ans;
 
     ckb_fifo #(
@@ -417,10 +488,17 @@ module ckb_hn_lock
         };
 
     // A message taken now is decided next cycle, behind the message being decided now, and both
-    // may answer this agent.
-    assign ans_next[a] = ans_count[a] + AnsCntW'(ans_push[a]) - AnsCntW'(ans_pop[a]);
-    assign ans_room[a] = down_i[a] || (ans_next[a] <= AnsCntW'(AnsDepth - 2));
-    assign ans_space[a] = down_i[a] || (ans_next[a] <= AnsCntW'(AnsDepth - 1));
+    // may answer this agent. The limits on the next count are compared on the present count for
+    // each value of the pop, so the push only picks one of two results.
+    logic room_push, room_hold;
+    logic space_push, space_hold;
+
+    assign room_push  = ans_count[a] <= AnsCntW'(AnsDepth - 3 + 32'(ans_pop[a]));
+    assign room_hold  = ans_count[a] <= AnsCntW'(AnsDepth - 2 + 32'(ans_pop[a]));
+    assign space_push = ans_count[a] <= AnsCntW'(AnsDepth - 2 + 32'(ans_pop[a]));
+    assign space_hold = ans_count[a] <= AnsCntW'(AnsDepth - 1 + 32'(ans_pop[a]));
+    assign ans_room[a]  = down_i[a] || (ans_push[a] ? room_push : room_hold);
+    assign ans_space[a] = down_i[a] || (ans_push[a] ? space_push : space_hold);
   end
 
   // MESSAGE READY
@@ -454,7 +532,7 @@ module ckb_hn_lock
     end else begin
       for (int unsigned a = 0; a < NumAgents; a++) begin
         done_q[a] <= !down_i[a] || (!agent_has_node[a] &&
-            !(rm_valid_q && (AgentW'(rm_idx_q >> SlotW) == AgentW'(a))));
+            !(|rm_sel_q[a*LocksPerAgent+:LocksPerAgent]));
       end
     end
   end
@@ -542,8 +620,8 @@ module ckb_hn_lock
   `CKB_COVER(c_relock_behind_own, msg_live && !msg_q.unlock && !lock_err && holds)
   `CKB_COVER(c_stale, stale)
   `CKB_COVER(c_no_node, msg_live && !msg_q.unlock && in_window_q && !waits && !has_free)
-  `CKB_COVER(c_remove_holder, rm_live && node_held_q[rm_idx_q] && !node_tail_q[rm_idx_q])
-  `CKB_COVER(c_remove_waiter, rm_live && !node_held_q[rm_idx_q])
+  `CKB_COVER(c_remove_holder, rm_live && node_held_q[rm_idx] && !node_tail_q[rm_idx])
+  `CKB_COVER(c_remove_waiter, rm_live && !node_held_q[rm_idx])
   `CKB_COVER(c_grant_kept, rm_keeps)
   `CKB_COVER(c_kept_dropped, (node_kept_q & node_down) != '0)
   `CKB_COVER(c_kept_side_by_side, (kept_go & (kept_go - 1'b1)) != '0)
