@@ -320,8 +320,9 @@ Its register header is `sw/include/ckb_hn_regs.h`. The ID register reads magic 0
   write entries.
 - Snoops and read data are picked only for agents whose port has room, so an agent that holds back
   its SNP, RSP or DAT out credits delays only itself once the caps share the trackers and write
-  entries out, and its waiting snoops, and its grants and read data that a later request of their
-  line waits behind, end through the snoop response timeout.
+  entries out. Its waiting snoops, its grants and read data that another request waits behind on
+  their line or set, and waits for its release-class messages while its answers lack credits, end
+  through the snoop response timeout.
 - A snoop filter of 1,024 sets of 8 ways in four single-port RAM banks, one operation per cycle with
   a same-set hold and a release-class bypass, victim choice among the ways no request holds, and
   eviction by back-invalidation.
@@ -398,10 +399,15 @@ Its register header is `sw/include/ckb_hn_regs.h`. The ID register reads magic 0
   still be decided after the removals of a link-down that began later. The lock checker's bounds
   for overlapping link-downs are proved at two agents and 14 cycles only, and the lock unit's
   testbench check of its ready output does not allow for kept lock-grants (found by reasoning).
-- A request that waits for a PENDING owner is not timed. If that owner's write-line cannot be
-  applied because its write entries hold write-acks that wait for its RSP credits, the request
-  waits without bound. A given grant counts as held while its port has no RSP credit, whatever
-  answers are queued ahead of it (both found by reasoning).
+- A given grant counts as held while its port has no RSP credit, whatever answers are queued ahead
+  of it (found by reasoning).
+- The timed waits on another agent's release-class messages run only while an answer to that agent
+  waits for an RSP credit, and their count starts again whenever that stops. An agent that returns
+  a credit now and then therefore bounds such a wait only by its credit rate, and a PENDING owner
+  or an H5 requester that never sends its release-class message (or a write-line's data beats)
+  while its answers find credits is never timed, since only the agent rules forbid that. A held
+  answer also counts against a request waiting for a way of its set when its own tracker holds no
+  way there, such as a read-once of a line without an entry (all found by reasoning).
 - For one cycle after a `FAULT_STATUS` clear the bit reads 0 while `fault_irq_o` and
   `fault_fatal_o` are still high. A clear now takes effect at the edge that ends its access phase,
   so on both blocks the APB inputs reach the fault status registers, and on the home node the
