@@ -693,6 +693,11 @@ in arrival order.
    * - ``test_hn_credit_hold``
      - a grant or read data held back by its agent's credits, with and without a later request of
        its line behind it, and with ``SNP_TIMEOUT`` 0
+   * - ``test_hn_owner_hold``, ``test_hn_wait_bounds``
+     - a request or eviction waiting for a PENDING owner, or under H5 for its own requester, whose
+       write-line sits behind write-acks held by its RSP credits, held answers of eight lines that
+       fill a set while another agent needs a way of it, each timing out with the right agent, and
+       the same with the credits back in time, with ``SNP_TIMEOUT`` 0 and with ``WR_CAP`` full
    * - ``test_hn_lock_down``
      - the link-down of a lock holder whose waiter holds back its RSP credits with a full answer
        queue
