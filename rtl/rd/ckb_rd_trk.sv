@@ -71,6 +71,9 @@ module ckb_rd_trk
   logic [NumTrk-1:0] head_q, head_d;
   logic [NumTrk-1:0] sel_q, sel_d;
   logic [NumTrk-1:0] has_prev_q, has_prev_d;  // head passes on when the previous piece is picked
+  logic [NumPorts-1:0] picked_q;  // a piece of the port was picked in the last cycle
+  logic [TrkW-1:0] picked_trk_q[NumPorts];
+  logic [TrkW-1:0] picked_trk_d[NumPorts];
   logic [TrkW-1:0] prev_q[NumTrk];
   logic [TrkW-1:0] prev_d[NumTrk];
   logic [AgeW-1:0] age_q [NumTrk];
@@ -117,9 +120,27 @@ module ckb_rd_trk
 
   // RETURN CANDIDATES
   // A piece whose predecessor was picked in the last cycle is offered at once, while its head bit
-  // follows a cycle later. The pick itself then only sets bits and never walks a list.
-  for (genvar t = 0; t < NumTrk; t++) begin : g_pass
-    assign pass[t] = has_prev_q[t] && sel_q[prev_q[t]];
+  // follows a cycle later. The pick itself then only sets bits and never walks a list. Each
+  // tracker compares its predecessor with the registered index of every port's last pick, which
+  // is the same as testing the predecessor's select bit, because a piece with a predecessor
+  // passes on in the cycle after that pick.
+  always_comb begin
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      picked_trk_d[p] = '0;
+      for (int unsigned t = 0; t < NumTrk; t++) begin
+        picked_trk_d[p] = picked_trk_d[p] | (sel_i[p][t] ? TrkW'(t) : '0);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumTrk; t++) begin
+      pass[t] = 1'b0;
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        pass[t] = pass[t] || (picked_q[p] && (picked_trk_q[p] == prev_q[t]));
+      end
+      pass[t] = pass[t] && has_prev_q[t];
+    end
   end
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_cand
@@ -309,6 +330,10 @@ module ckb_rd_trk
       head_q <= '0;
       sel_q <= '0;
       has_prev_q <= '0;
+      picked_q <= '0;
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        picked_trk_q[p] <= '0;
+      end
       is_tail_q <= '0;
       to_seen_q <= '0;
       to_pend_q <= '0;
@@ -329,6 +354,10 @@ module ckb_rd_trk
       head_q <= head_d;
       sel_q <= sel_d;
       has_prev_q <= has_prev_d;
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        picked_q[p] <= (sel_i[p] != '0);
+        picked_trk_q[p] <= picked_trk_d[p];
+      end
       prev_q <= prev_d;
       age_q <= age_d;
       to_seen_q <= to_seen_d;
@@ -359,6 +388,7 @@ module ckb_rd_trk
     `CKB_ASSERT(a_prev_busy, has_prev_q[t] |-> busy_q[t] && busy_q[prev_q[t]] && !head_q[t])
     `CKB_ASSERT(a_one_successor, alloc_i && alloc_link && has_prev_q[t] |-> prev_q[t] != alloc_tail)
     `CKB_ASSERT(a_prev_in_range, has_prev_q[t] |-> (prev_q[t] < TrkW'(NumTrk)))
+    `CKB_ASSERT(a_pass_prev, pass[t] == (has_prev_q[t] && sel_q[prev_q[t]]))
   end
   for (genvar p = 0; p < NumPorts; p++) begin : g_check
     `CKB_ASSERT(a_sel_cand, (sel_i[p] & ~cand_o[p]) == '0)
