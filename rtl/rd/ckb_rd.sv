@@ -237,28 +237,46 @@ module ckb_rd
   assign port_idle_o = port_idle_q;
 
   // TRACKER ALLOCATION
+  // Both outcomes of the error bit are prepared from the tracker state alone, and the bit, which
+  // depends on the flush mark, selects one of them last.
+  function automatic logic [NumTrk-1:0] lowest_set(input logic [NumTrk-1:0] value);
+    logic [NumTrk-1:0] below;
+    below = value << 1;
+    for (int unsigned step = 1; step < NumTrk; step = step * 2) begin
+      below = below | (below << step);
+    end
+    return value & ~below;
+  endfunction
+
   logic [NumTrk-1:0] free_any;
   logic [NumTrk-1:0] free_read;
-  logic [NumTrk-1:0] free_mask;
-  logic              trk_free;
+  logic [NumTrk-1:0] first_any;
+  logic [NumTrk-1:0] first_read;
+  logic              slot_ok;
+  logic              take_err;
+  logic              take_read;
+  logic [NumTrk-1:0] trk_sel;
   logic [  TrkW-1:0] trk_idx;
+  logic [  TrkW-1:0] read_trk_idx;
   logic              issue_push_ready;
 
-  assign free_mask = taken.err ? free_any : free_read;
+  assign first_any = lowest_set(free_any);
+  assign first_read = lowest_set(free_read);
+
+  assign slot_ok = !piece.first || slot_free_any;
+  assign take_err = piece_valid && slot_ok && (free_any != '0);
+  assign take_read = piece_valid && slot_ok && (free_read != '0) && issue_push_ready;
+  assign piece_take = taken.err ? take_err : take_read;
+  assign trk_sel = taken.err ? (take_err ? first_any : '0) : (take_read ? first_read : '0);
 
   always_comb begin
-    trk_free = 1'b0;
-    trk_idx  = '0;
-    for (int t = NumTrk - 1; t >= 0; t--) begin
-      if (free_mask[t]) begin
-        trk_free = 1'b1;
-        trk_idx  = TrkW'(t);
-      end
+    trk_idx = '0;
+    read_trk_idx = '0;
+    for (int unsigned t = 0; t < NumTrk; t++) begin
+      trk_idx = trk_idx | ((taken.err ? first_any[t] : first_read[t]) ? TrkW'(t) : '0);
+      read_trk_idx = read_trk_idx | (first_read[t] ? TrkW'(t) : '0);
     end
   end
-
-  assign piece_take = piece_valid && trk_free && (!piece.first || slot_free_any) &&
-      (taken.err || issue_push_ready);
 
   // READ-ONCE ISSUE
   issue_t issue_in;
@@ -267,7 +285,7 @@ module ckb_rd
   logic   issue_push;
   logic   issue_sent;
 
-  assign issue_in.trk = trk_idx;
+  assign issue_in.trk = read_trk_idx;  // only pieces without error are queued
   assign issue_in.laddr = piece.laddr;
   assign issue_in.apar = piece.apar;
   assign issue_push = piece_take && !taken.err && !force_q;
@@ -350,6 +368,7 @@ module ckb_rd
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .alloc_i        (piece_take),
+      .alloc_sel_i    (trk_sel),
       .alloc_trk_i    (trk_idx),
       .alloc_piece_i  (taken),
       .alloc_slot_i   (piece_slot),

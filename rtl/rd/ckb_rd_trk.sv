@@ -12,7 +12,8 @@ module ckb_rd_trk
 
     // ALLOCATION
     input  logic                     alloc_i,
-    input  logic       [   TrkW-1:0] alloc_trk_i,
+    input  logic       [ NumTrk-1:0] alloc_sel_i,    // tracker taken, one-hot
+    input  logic       [   TrkW-1:0] alloc_trk_i,    // index of alloc_sel_i, for the checks
     input  ckb_rline_t               alloc_piece_i,
     input  logic       [RdSlotW-1:0] alloc_slot_i,
     output logic       [ NumTrk-1:0] free_any_o,     // usable by an error piece
@@ -248,19 +249,23 @@ module ckb_rd_trk
 
     // allocation links behind the tail of its ID
     if (alloc_i) begin
-      busy_d[alloc_trk_i] = 1'b1;
-      issued_d[alloc_trk_i] = 1'b0;
-      got_d[alloc_trk_i] = 2'b00;
-      zero_d[alloc_trk_i] = alloc_piece_i.err || force_i;
-      slverr_d[alloc_trk_i] = !alloc_piece_i.err && force_i;
-      sel_d[alloc_trk_i] = 1'b0;
-      age_d[alloc_trk_i] = '0;
-      to_seen_d[alloc_trk_i] = 1'b0;
-      head_d[alloc_trk_i] = !alloc_link;
-      has_prev_d[alloc_trk_i] = alloc_link;
-      prev_d[alloc_trk_i] = alloc_tail;
       is_tail_d = is_tail_d & ~key_match;
-      is_tail_d[alloc_trk_i] = 1'b1;
+    end
+    for (int unsigned t = 0; t < NumTrk; t++) begin
+      if (alloc_sel_i[t]) begin
+        busy_d[t] = 1'b1;
+        issued_d[t] = 1'b0;
+        got_d[t] = 2'b00;
+        zero_d[t] = alloc_piece_i.err || force_i;
+        slverr_d[t] = !alloc_piece_i.err && force_i;
+        sel_d[t] = 1'b0;
+        age_d[t] = '0;
+        to_seen_d[t] = 1'b0;
+        head_d[t] = !alloc_link;
+        has_prev_d[t] = alloc_link;
+        prev_d[t] = alloc_tail;
+        is_tail_d[t] = 1'b1;
+      end
     end
 
     // forced end
@@ -369,15 +374,18 @@ module ckb_rd_trk
 
   // Piece fields carry no reset
   always_ff @(posedge clk_i) begin
-    if (alloc_i) begin
-      piece_q[alloc_trk_i] <= alloc_piece_i;
-      slot_q[alloc_trk_i]  <= alloc_slot_i;
+    for (int unsigned t = 0; t < NumTrk; t++) begin
+      if (alloc_sel_i[t]) begin
+        piece_q[t] <= alloc_piece_i;
+        slot_q[t]  <= alloc_slot_i;
+      end
     end
   end
 
   `include "ckb_assert.svh"
   `CKB_ASSERT(a_alloc_free, alloc_i |-> !busy_q[alloc_trk_i])
   `CKB_ASSERT(a_alloc_range, alloc_i |-> (alloc_trk_i < TrkW'(NumTrk)))
+  `CKB_ASSERT(a_alloc_sel, alloc_sel_i == (alloc_i ? (NumTrk'(1) << alloc_trk_i) : '0))
   `CKB_ASSERT(a_issue_busy, issued_i |-> busy_q[issued_trk_i] && !issued_q[issued_trk_i])
   `CKB_COVER(c_link_at_select, alloc_i && alloc_link && sel_any[alloc_tail])
   `CKB_ASSERT(a_one_tail, alloc_i |-> $onehot0(linkable))
