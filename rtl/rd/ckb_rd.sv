@@ -139,6 +139,34 @@ module ckb_rd
 
   assign rline_ready_o = in_ready && alive_q;
 
+  // The port and first bits of the piece drive the tracker table and the slot lookup, too many
+  // loads for the flush mark, which decides the tracker pick. The mark reads a copy from a skid of
+  // its own, with the port one-hot and the first bit inverted so that synthesis keeps the copies.
+  logic [NumPorts-1:0] rline_port_hot;
+  logic [NumPorts-1:0] piece_port_hot;
+  logic                piece_cont;  // not the first piece of its burst
+
+  always_comb begin
+    rline_port_hot = '0;
+    rline_port_hot[piece_port_idx(rline_i.port)] = 1'b1;
+  end
+
+  // Valid and ready are those of the main skid
+  // verilator lint_off PINCONNECTEMPTY
+  ckb_skid #(
+      .Width(NumPorts + 1)
+  ) u_in_mark (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (rline_valid_i && alive_q),
+      .in_ready_o (),
+      .in_data_i  ({rline_port_hot, !rline_i.first}),
+      .out_valid_o(),
+      .out_ready_i(piece_take),
+      .out_data_o ({piece_port_hot, piece_cont})
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
   // FLUSH MARK
   // A piece taken from the start of a flush ends SLVERR without a read-once. The front end can
   // still deliver pieces of bursts taken before the flush after this engine has reported the flush
@@ -148,7 +176,7 @@ module ckb_rd
   logic                      piece_flushed;
   logic       [NumPorts-1:0] burst_flushed_q;  // current burst of the port had a piece marked
 
-  assign piece_flushed = flush_q || (!piece.first && burst_flushed_q[piece_port_idx(piece.port)]);
+  assign piece_flushed = flush_q || (piece_cont && ((burst_flushed_q & piece_port_hot) != '0));
 
   always_comb begin
     taken = piece;
@@ -597,6 +625,8 @@ module ckb_rd
   `CKB_ASSERT(a_acq_hold, (acq_valid_o && !acq_ready_i) |=> acq_valid_o || force_q)
   `CKB_ASSERT(a_acq_stable, (acq_valid_o && !acq_ready_i) |=> $stable(acq_flit_o) || force_q)
   `CKB_ASSERT(a_slot_first, piece_take && piece.first |-> !slot_busy_q[slot_free_idx])
+  `CKB_ASSERT(a_mark_copy, piece_valid |-> (piece_cont == !piece.first) &&
+              (piece_port_hot == (NumPorts'(1) << piece_port_idx(piece.port))))
   `CKB_ASSERT(a_slot_open, piece_take && !piece.first |-> slot_busy_q[piece_slot])
   `CKB_ASSERT(a_no_issue_in_flush, flush_q |-> !issue_push)
   `CKB_ASSERT(a_mark_from_flush,
