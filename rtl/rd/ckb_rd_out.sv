@@ -100,6 +100,8 @@ module ckb_rd_out
   logic      [     RowW-1:0] s2_row;
   logic      [    HalfW-1:0] s2_data;
   logic      [HalfBytes-1:0] s2_par;
+  logic      [HalfBytes-1:0] flip_byte;
+  logic      [HalfBytes-1:0] s2_mismatch;
   logic                      s2_bad;
   out_beat_t                 s2_out;
 
@@ -152,9 +154,20 @@ module ckb_rd_out
   assign s2_par = s2_info_q.zero ? '1 : s2_row[HalfW+:HalfBytes];
 
   // Rows that arrived with bad parity or an error status are already SLVERR and logged at ingress.
-  assign s2_bad = !s2_info_q.zero && (s2_info_q.resp == AXI_RESP_OKAY) && (odd_par_flit(
-      s2_data
-  ) != s2_par);
+  // The check runs on the stored row, and a flip inverts the result of its own byte. The byte is
+  // decoded from the held bit number, so the flip of the data stays off the path to the check.
+  always_comb begin
+    flip_byte = '0;
+    if (flip_bit_i < RowBitW'(HalfW)) begin
+      flip_byte[flip_bit_i[RowBitW-2:3]] = 1'b1;
+    end else if (flip_bit_i < RowBitW'(RowW)) begin
+      flip_byte[flip_bit_i[4:0]] = 1'b1;
+    end
+  end
+
+  assign s2_mismatch = odd_par_flit(s2_row_q[HalfW-1:0]) ^ s2_row_q[HalfW+:HalfBytes] ^
+      (s2_flip_q ? flip_byte : '0);
+  assign s2_bad = !s2_info_q.zero && (s2_info_q.resp == AXI_RESP_OKAY) && (s2_mismatch != '0);
   assign bad_o = s2_valid_q && s2_bad;
   assign bad_trk_o = s2_info_q.trk;
 
@@ -208,6 +221,8 @@ module ckb_rd_out
   `CKB_ASSERT(a_room, s2_valid_q |-> push_ready)
   `CKB_ASSERT(a_row_held, issue_i && !zero_i && !read_i && s1_valid_q |-> s1_info_q.trk == trk_i)
   `CKB_ASSERT_HANDSHAKE(a_r, r_valid_o, r_ready_i, out_beat)
+  `CKB_ASSERT(a_bad_row, s2_valid_q |-> s2_bad == (!s2_info_q.zero &&
+              (s2_info_q.resp == AXI_RESP_OKAY) && (odd_par_flit(s2_data) != s2_par)))
   `CKB_COVER(c_bad, bad_o)
   // verilator lint_on SYNCASYNCNET
 
