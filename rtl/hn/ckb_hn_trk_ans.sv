@@ -59,39 +59,65 @@ module ckb_hn_trk_ans
   );
 
   assign grant_take = grant_any && !bypass_i;
-  assign granted_o = grant_take ? grant_onehot : '0;
+  assign granted_o = bypass_i ? '0 : grant_onehot;
 
-  // The answer's fields are selected by the one-hot pick, which keeps the arbiter's index encode
-  // and a binary mux off the path from the queues' room to the answer queue.
-  logic [NumReqTrk-1:0] grant_pick;
+  // The picked tracker's fields are selected by the one-hot pick, each bit by one reduction so
+  // that synthesis builds a balanced tree, and a bypass's fields by its tracker number from the
+  // filter result. The bypass itself comes late, so it only selects between the two at the end.
+  localparam int unsigned FieldW = AgentW + 1 + TxnW + LineAddrW;
 
-  assign grant_pick = bypass_i ? (NumReqTrk'(1) << bypass_trk_i) : grant_onehot;
+  logic [NumReqTrk-1:0][FieldW-1:0] trk_fields;  // agent, error, transaction and line
+  logic [FieldW-1:0][NumReqTrk-1:0] grant_bits;
+  logic [FieldW-1:0] grant_fields;
+  logic [AgentW-1:0] pick_agent;
+  ckb_hn_rsp_t pick_grant;
+  ckb_hn_rsp_t bypass_grant;
 
-  always_comb begin
-    grant_valid_o = bypass_i || grant_any;
-    grant_agent_o = '0;
-    grant_o = '0;
-    grant_o.op = OP_GRANT;
-    grant_o.err = bypass_i && bypass_err_i;
-    for (int unsigned t = 0; t < NumReqTrk; t++) begin
-      if (grant_pick[t]) begin
-        grant_agent_o = grant_agent_o | agent_i[t];
-        grant_o.err = grant_o.err | err_i[t];
-        grant_o.txn = grant_o.txn | txn_i[t];
-        grant_o.laddr = grant_o.laddr | laddr_i[t];
-      end
-    end
+  for (genvar t = 0; t < NumReqTrk; t++) begin : g_fields
+    assign trk_fields[t] = {agent_i[t], err_i[t], txn_i[t], laddr_i[t]};
   end
 
+  always_comb begin
+    for (int unsigned b = 0; b < FieldW; b++) begin
+      for (int unsigned t = 0; t < NumReqTrk; t++) begin
+        grant_bits[b][t] = grant_onehot[t] && trk_fields[t][b];
+      end
+      grant_fields[b] = |grant_bits[b];
+    end
+    pick_grant = '0;
+    pick_grant.op = OP_GRANT;
+    {pick_agent, pick_grant.err, pick_grant.txn, pick_grant.laddr} = grant_fields;
+  end
+
+  always_comb begin
+    bypass_grant = '0;
+    bypass_grant.op = OP_GRANT;
+    bypass_grant.err = bypass_err_i || err_i[bypass_trk_i];
+    bypass_grant.txn = txn_i[bypass_trk_i];
+    bypass_grant.laddr = laddr_i[bypass_trk_i];
+  end
+
+  assign grant_valid_o = bypass_i || grant_any;
+  assign grant_agent_o = bypass_i ? agent_i[bypass_trk_i] : pick_agent;
+  assign grant_o = bypass_i ? bypass_grant : pick_grant;
+
   // MEMORY READS
-  // A pick stage, a check of the line against the write entries, then the mrd register.
+  // A pick stage, a check of the line against the write entries, then the mrd register. The
+  // check stage copies the line, the error and a one-hot of its tracker when it takes the read,
+  // so that the check against the write entries starts from flops. These fields of a tracker do
+  // not change while its read waits in the stage.
   logic [NumReqTrk-1:0] mem_onehot;
   logic [ReqTrkW-1:0] mem_idx;
   logic mem_any;
   logic mem_take;
   logic chk_valid_q;
   logic [ReqTrkW-1:0] chk_trk_q;
-  logic chk_err;
+  logic [NumReqTrk-1:0] chk_pick_q;
+  logic [LineAddrW-1:0] chk_laddr_q;
+  logic chk_err_q;
+  logic [LineAddrW-1:0][NumReqTrk-1:0] mem_bits;
+  logic [LineAddrW-1:0] pick_laddr;
+  logic pick_err;
   logic chk_leave;
   logic mrd_valid_q;
   ckb_hn_mem_rd_t mrd_q;
@@ -108,10 +134,19 @@ module ckb_hn_trk_ans
       .gnt_valid_o(mem_any)
   );
 
-  assign chk_laddr_o = laddr_i[chk_trk_q];
-  assign chk_err = err_i[chk_trk_q];
-  assign chk_down_o = chk_valid_q && down_i[chk_trk_q];
-  assign chk_block_o = chk_valid_q && !chk_down_o && chk_block_i && !chk_err;
+  always_comb begin
+    for (int unsigned b = 0; b < LineAddrW; b++) begin
+      for (int unsigned t = 0; t < NumReqTrk; t++) begin
+        mem_bits[b][t] = mem_onehot[t] && laddr_i[t][b];
+      end
+      pick_laddr[b] = |mem_bits[b];
+    end
+  end
+
+  assign pick_err = |(mem_onehot & err_i);
+  assign chk_laddr_o = chk_laddr_q;
+  assign chk_down_o = chk_valid_q && ((chk_pick_q & down_i) != '0);
+  assign chk_block_o = chk_valid_q && !chk_down_o && chk_block_i && !chk_err_q;
   assign chk_issue_o = chk_valid_q && !chk_down_o && !chk_block_o &&
       (!mrd_valid_q || mrd_ready_i);
   assign chk_leave = chk_down_o || chk_block_o || chk_issue_o;
@@ -141,13 +176,18 @@ module ckb_hn_trk_ans
   end
 
   always_ff @(posedge clk_i) begin
+    if (mem_take) begin
+      chk_pick_q <= mem_onehot;
+      chk_laddr_q <= pick_laddr;
+      chk_err_q <= pick_err;
+    end
     if (chk_issue_o) begin
       mrd_q.trk <= chk_trk_q;
       mrd_q.agent <= agent_i[chk_trk_q];
       mrd_q.txn <= txn_i[chk_trk_q];
-      mrd_q.laddr <= laddr_i[chk_trk_q];
+      mrd_q.laddr <= chk_laddr_q;
       mrd_q.apar <= apar_i[chk_trk_q];
-      mrd_q.err <= chk_err;
+      mrd_q.err <= chk_err_q;
     end
   end
 
@@ -159,8 +199,10 @@ module ckb_hn_trk_ans
   // verilator lint_off SYNCASYNCNET
   `CKB_ASSERT_HANDSHAKE(a_mrd, mrd_valid_o, mrd_ready_i, mrd_o)
   `CKB_ASSERT(a_bypass_alone, bypass_i |-> !grant_req_i[bypass_trk_i])
-  `CKB_ASSERT(a_grant_onehot, $onehot0(grant_pick) && (!grant_any || grant_onehot[grant_idx]))
+  `CKB_ASSERT(a_grant_onehot, $onehot0(grant_onehot) && (!grant_any || grant_onehot[grant_idx]))
   `CKB_ASSERT(a_check_not_picked, chk_valid_q |-> !mem_req_i[chk_trk_q])
+  `CKB_ASSERT(a_check_copy, chk_valid_q |-> (chk_pick_q == (NumReqTrk'(1) << chk_trk_q)) &&
+      (chk_laddr_q == laddr_i[chk_trk_q]) && (chk_err_q == err_i[chk_trk_q]))
   `CKB_COVER(c_read_blocked, chk_block_o)
   `CKB_COVER(c_bypass_and_pick, bypass_i && grant_any)
   // verilator lint_on SYNCASYNCNET
