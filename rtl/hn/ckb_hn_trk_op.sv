@@ -32,7 +32,7 @@ module ckb_hn_trk_op
 
     output logic           op_valid_o,
     output ckb_hn_sf_req_t op_o,
-    input  logic           op_take_i,
+    input  logic           op_take_i,  // the slice takes the offer, if one is made
 
     output logic [   NumTrk-1:0] fin_taken_o,
     output logic [NumReqTrk-1:0] acq_taken_o,
@@ -41,16 +41,18 @@ module ckb_hn_trk_op
 
   logic [NumTrk-1:0] fin_req;
   logic [NumTrk-1:0] fin_onehot;
-  logic [HnTrkW-1:0] fin_idx;
   logic fin_any;
   logic [NumReqTrk-1:0] acq_onehot;
-  logic [ReqTrkW-1:0] acq_idx;
   logic acq_any;
   logic fin_take;
   logic acq_take;
-  ckb_hn_sf_req_t [2**HnTrkW-1:0] fin_op;  // padded, so that the select is a plain mux tree
+  ckb_hn_sf_req_t [NumTrk-1:0] fin_op;
+  ckb_hn_sf_req_t fin_pick;
+  ckb_hn_sf_req_t [NumReqTrk-1:0] acq_op_all;
   ckb_hn_sf_req_t acq_op;
   ckb_hn_sf_req_t fast_op;
+  logic [$bits(ckb_hn_sf_req_t)-1:0][NumTrk-1:0] fin_bits;
+  logic [$bits(ckb_hn_sf_req_t)-1:0][NumReqTrk-1:0] acq_bits;
 
   // PAYLOADS
   // A tracker of a down agent sends its final state as read-once, which records nothing.
@@ -94,9 +96,23 @@ module ckb_hn_trk_op
     end
   end
 
-  assign fin_op[2**HnTrkW-1:NumTrk] = '0;
+  for (genvar t = 0; t < NumReqTrk; t++) begin : g_acq
+    always_comb begin
+      acq_op_all[t] = '0;
+      acq_op_all[t].op = SF_ACQ;
+      acq_op_all[t].kind = kind_i[t];
+      acq_op_all[t].trk = HnTrkW'(t);
+      acq_op_all[t].agent = agent_i[t];
+      acq_op_all[t].laddr = laddr_i[t];
+    end
+  end
 
   // PICKS
+  // The operations are selected by the arbiters' one-hot picks, which keeps an index encode and
+  // a binary mux off the path from the trackers' states to the filter's slice. Each bit is one
+  // reduction, so that synthesis builds a balanced tree and not a chain.
+  // Index outputs unused
+  // verilator lint_off PINCONNECTEMPTY
   ckb_rr_arb #(
       .N(NumTrk)
   ) u_fin_arb (
@@ -105,7 +121,7 @@ module ckb_hn_trk_op
       .req_i      (fin_req),
       .advance_i  (fin_take),
       .gnt_o      (fin_onehot),
-      .gnt_idx_o  (fin_idx),
+      .gnt_idx_o  (),
       .gnt_valid_o(fin_any)
   );
 
@@ -117,17 +133,22 @@ module ckb_hn_trk_op
       .req_i      (acq_req_i),
       .advance_i  (acq_take),
       .gnt_o      (acq_onehot),
-      .gnt_idx_o  (acq_idx),
+      .gnt_idx_o  (),
       .gnt_valid_o(acq_any)
   );
+  // verilator lint_on PINCONNECTEMPTY
 
   always_comb begin
-    acq_op = '0;
-    acq_op.op = SF_ACQ;
-    acq_op.kind = kind_i[acq_idx];
-    acq_op.trk = HnTrkW'(acq_idx);
-    acq_op.agent = agent_i[acq_idx];
-    acq_op.laddr = laddr_i[acq_idx];
+    for (int unsigned b = 0; b < $bits(ckb_hn_sf_req_t); b++) begin
+      for (int unsigned k = 0; k < NumTrk; k++) begin
+        fin_bits[b][k] = fin_onehot[k] && fin_op[k][b];
+      end
+      for (int unsigned t = 0; t < NumReqTrk; t++) begin
+        acq_bits[b][t] = acq_onehot[t] && acq_op_all[t][b];
+      end
+      fin_pick[b] = |fin_bits[b];
+      acq_op[b] = |acq_bits[b];
+    end
     fast_op = '0;
     fast_op.op = SF_ACQ;
     fast_op.kind = fast_i.kind;
@@ -138,7 +159,7 @@ module ckb_hn_trk_op
 
   // OFFER
   assign op_valid_o = fin_any || acq_any || fast_valid_i;
-  assign op_o = fin_any ? fin_op[fin_idx] : (acq_any ? acq_op : fast_op);
+  assign op_o = fin_any ? fin_pick : (acq_any ? acq_op : fast_op);
   assign fin_take = op_take_i && fin_any;
   assign acq_take = op_take_i && !fin_any && acq_any;
   assign fin_taken_o = fin_take ? fin_onehot : '0;
@@ -149,7 +170,8 @@ module ckb_hn_trk_op
   // The linter takes the disable clause of these assertions for a synchronous use of the reset
   // verilator lint_off SYNCASYNCNET
   `CKB_ASSERT(a_one_kind, $onehot0(evict_req_i & handover_req_i))
-  `CKB_ASSERT(a_take_valid, op_take_i |-> op_valid_o)
+  `CKB_ASSERT(a_take_one, (op_take_i && op_valid_o) |-> $onehot({fin_take, acq_take, fast_taken_o}))
+  `CKB_ASSERT(a_take_none, !(op_take_i && op_valid_o) |-> !(fin_take || acq_take || fast_taken_o))
   `CKB_COVER(c_fast, fast_taken_o)
   `CKB_COVER(c_final_over_acq, fin_take && acq_any)
   // verilator lint_on SYNCASYNCNET
