@@ -246,7 +246,9 @@ module ckb_hn_trk
   );
 
   // FILTER OPERATIONS
-  // SF_REL goes ahead of the trackers' operations, as it does at the filter.
+  // SF_REL goes ahead of the trackers' operations, as it does at the filter. The trackers are
+  // told that the slice is open to them, not that their offer was taken, because their offer's
+  // valid comes late from the admission's line compare and each of their sources checks its own.
   logic slice_valid;
   logic slice_ready;
   ckb_hn_sf_req_t slice_op;
@@ -254,7 +256,7 @@ module ckb_hn_trk
   assign slice_valid = wr_op_valid || req_op_valid;
   assign slice_op = wr_op_valid ? wr_op : req_op;
   assign wr_op_take = slice_ready && wr_op_valid;
-  assign req_op_take = slice_ready && !wr_op_valid && req_op_valid;
+  assign req_op_take = slice_ready && !wr_op_valid;
 
   ckb_skid #(
       .Width($bits(ckb_hn_sf_req_t))
