@@ -163,9 +163,17 @@ module ckb_hn_mem_rd
   assign inj_fire_o = inj_r_fire || inj_buf_take;
 
   // R PIN REGISTER
-  rbeat_t r_in;
-  rbeat_t r_q;
-  logic   r_valid_q;
+  // The beat's own checks and its tracker decode are made at the pins and registered with the
+  // beat, so the tracker lookup behind the register starts from flops.
+  rbeat_t               r_in;
+  rbeat_t               r_next;
+  // Control parity is checked at the pins
+  // verilator lint_off UNUSEDSIGNAL
+  rbeat_t               r_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                 r_valid_q;
+  logic [NumReqTrk-1:0] r_trk_oh_q;
+  logic                 r_head_ok_q;  // ID in range, control parity good
 
   assign m_rready_o = run_q;
   assign r_in = '{
@@ -176,6 +184,7 @@ module ckb_hn_mem_rd
           resp: m_rresp_i,
           id: m_rid_i
       };
+  assign r_next = inj_r_fire ? (r_in ^ (RbeatW'(1) << inj_i.bit_idx)) : r_in;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -187,7 +196,11 @@ module ckb_hn_mem_rd
 
   always_ff @(posedge clk_i) begin
     if (m_rvalid_i && m_rready_o) begin
-      r_q <= inj_r_fire ? (r_in ^ (RbeatW'(1) << inj_i.bit_idx)) : r_in;
+      r_q         <= r_next;
+      r_trk_oh_q  <= NumReqTrk'(1) << r_next.id[ReqTrkW-1:0];
+      r_head_ok_q <= (r_next.id[MemIdW-1:ReqTrkW] == '0) &&
+          (odd_par8(8'(r_next.id)) == r_next.cpar[0]) &&
+          (odd_par8({5'b0, r_next.last, r_next.resp}) == r_next.cpar[1]);
     end
   end
 
@@ -197,11 +210,10 @@ module ckb_hn_mem_rd
   // here and recorded in its tracker a cycle later, so the beat ahead of it may still be on its
   // way to the tracker.
   logic [  ReqTrkW-1:0] r_trk;
-  logic [ MemBeats-1:0] r_arr;
+  logic [ MemBeats-1:0] now_arr[NumReqTrk];
+  logic [NumReqTrk-1:0] now_first;
+  logic [NumReqTrk-1:0] now_second;
   logic                 r_pos;
-  logic                 r_id_par;
-  logic                 r_ctl_par;
-  logic                 r_ctl_bad;
   logic                 r_expected;
   logic                 r_write;
   logic                 r_resp_bad;
@@ -216,20 +228,29 @@ module ckb_hn_mem_rd
 
   assign r_trk = r_q.id[ReqTrkW-1:0];
 
+  // Which beat each tracker waits for, the beat being recorded included
+  for (genvar t = 0; t < NumReqTrk; t++) begin : g_now
+    always_comb begin
+      now_arr[t] = arr_q[t];
+      if (rec_valid_q && rec_trk_oh_q[t]) begin
+        now_arr[t][rec_pos_q] = 1'b1;
+      end
+    end
+
+    assign now_first[t]  = busy_q[t] && !zero_q[t] && (now_arr[t] == 2'b00);
+    assign now_second[t] = busy_q[t] && !zero_q[t] && (now_arr[t] == 2'b01);
+  end
+
   always_comb begin
-    r_arr = arr_q[r_trk];
-    if (rec_valid_q && (rec_trk_q == r_trk)) begin
-      r_arr[rec_pos_q] = 1'b1;
+    r_pos = 1'b0;
+    for (int unsigned t = 0; t < NumReqTrk; t++) begin
+      r_pos = r_pos | (r_trk_oh_q[t] && now_arr[t][0]);
     end
   end
 
-  assign r_pos = r_arr[0];
-  assign r_id_par = odd_par8(8'(r_q.id));
-  assign r_ctl_par = odd_par8({5'b0, r_q.last, r_q.resp});
-  assign r_ctl_bad = (r_id_par != r_q.cpar[0]) || (r_ctl_par != r_q.cpar[1]);
-  assign r_expected = (r_q.id[MemIdW-1:ReqTrkW] == '0) && busy_q[r_trk] && !zero_q[r_trk] &&
-      !r_arr[1] && (r_q.last == r_pos);
-  assign r_write = r_valid_q && !r_ctl_bad && r_expected;
+  assign r_expected = r_q.last ? ((r_trk_oh_q & now_second) != '0) :
+      ((r_trk_oh_q & now_first) != '0);
+  assign r_write = r_valid_q && r_head_ok_q && r_expected;
   assign r_resp_bad = (r_q.resp != AXI_RESP_OKAY);
   assign r_data_par = odd_par_flit(r_q.data);
   assign r_data_bad = (r_data_par != r_q.dpar);
@@ -245,7 +266,7 @@ module ckb_hn_mem_rd
 
   // Loaded every cycle, so the check result gates only the valid bit
   always_ff @(posedge clk_i) begin
-    rec_trk_oh_q   <= NumReqTrk'(1) << r_trk;
+    rec_trk_oh_q   <= r_trk_oh_q;
     rec_trk_q      <= r_trk;
     rec_pos_q      <= r_pos;
     rec_resp_bad_q <= r_resp_bad;
