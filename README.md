@@ -110,9 +110,9 @@ same result, on Verilator.
 | Single-bit parity fault to the fault pins, every parity bit at the AXI pins, every bit of the inbound flits and of injection points 0 to 10 | 16 cycles | 2 to 5 | `make test` (`test_x1_sweep`, `test_x1_points`) |
 | Single-bit flip at the write buffer / reorder buffer read, counted from the grant / DAT in beat before the row read | 16 cycles | 11 / 12 | `make test` (`test_x4_inject`) |
 | Snoop to snoop-response | 6 cycles | met in every checked case | `make test` (`test_x1_fabric`) |
-| Setup slack at 575 MHz, slow corner, synthesized netlist with wires by fan-out, one-port / four-port | 0 ps | +19.1 / -189.4 ps, four-port missed | `make synth` |
-| Setup slack expected after layout by synthesis, one-port / four-port | 0 ps | +183.0 / +184.0 ps | `make synth` |
-| Cells and area after synthesis, one-port / four-port | | 264,970 cells, 40,806 um2 / 366,218 cells, 55,798 um2 | `make synth` |
+| Setup slack at 575 MHz, slow corner, synthesized netlist with wires by fan-out, one-port / four-port | 0 ps | +153.9 / +37.3 ps | `make synth` |
+| Setup slack expected after layout by synthesis, one-port / four-port | 0 ps | +239.0 / +187.0 ps | `make synth` |
+| Cells and area after synthesis, one-port / four-port | | 261,877 cells, 40,480 um2 / 365,896 cells, 55,855 um2 | `make synth` |
 | After layout, one-port: setup / hold at the slow (WC) corner, setup / hold at the fast (BC) corner | 0 ps | +261.6 / +62.6 / +494.8 / +18.5 ps | `make pnr-x1` |
 | After layout, one-port: worst recovery / removal at WC, at BC | 0 ps | +535.5 / +239.7, +1,163.8 / +100.6 ps | `make pnr-x1` |
 | After layout, four-port: setup / hold WC, setup / hold BC | 0 ps | +134.7 / +67.0 / +423.2 / +23.8 ps | `make pnr-x4` |
@@ -144,10 +144,11 @@ reasoning or a probe.
 - The pin-edge offset of the macros in `syn/pnr/macros.tcl` comes from one failing and two clean
   layout runs, not from a rule of the macro's LEF, so another die size could still show pin-access
   faults at the macros.
-- `make synth-x4` fails its own check: with wires by fan-out the four-port netlist misses setup by
-  189.4 ps at 4,482 endpoints at the slow corner, nearly all in the read engine (worst from its DAT
-  in register to the read trackers' age counters), since synthesis builds each kept unit in place.
-  Its layout meets setup with 134.7 ps to spare at WC. The one-port netlist meets with 19.1 ps.
+- With wires by fan-out the synthesized netlists move by up to some 250 ps on paths whose logic
+  did not change, with a change of the form of a constraint or of another kept unit's RTL, because
+  synthesis leaves the buffers of some high-fan-out nets to layout and this timing sees those nets
+  unbuffered. The four-port netlist's 37.3 ps (in the write engine) is therefore no firm margin, and
+  the layout's figures are the sign-off.
 - Layout of the four-port variant inserts 9,155 hold buffers against 2,891 on the one-port variant.
   Where they sit was not examined.
 - The port budgets count from a virtual clock 340 ps behind the ideal clock, one figure for both
