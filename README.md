@@ -113,13 +113,13 @@ same result, on Verilator.
 | Setup slack at 575 MHz, slow corner, synthesized netlist with wires by fan-out, one-port / four-port | 0 ps | +153.9 / +37.3 ps | `make synth` |
 | Setup slack expected after layout by synthesis, one-port / four-port | 0 ps | +239.0 / +187.0 ps | `make synth` |
 | Cells and area after synthesis, one-port / four-port | | 261,877 cells, 40,480 um2 / 365,896 cells, 55,855 um2 | `make synth` |
-| After layout, one-port: setup / hold at the slow (WC) corner, setup / hold at the fast (BC) corner | 0 ps | +261.6 / +62.6 / +494.8 / +18.5 ps | `make pnr-x1` |
-| After layout, one-port: worst recovery / removal at WC, at BC | 0 ps | +535.5 / +239.7, +1,163.8 / +100.6 ps | `make pnr-x1` |
-| After layout, four-port: setup / hold WC, setup / hold BC | 0 ps | +134.7 / +67.0 / +423.2 / +23.8 ps | `make pnr-x4` |
-| After layout, four-port: worst recovery / removal at WC, at BC | 0 ps | +234.8 / +188.4, +1,032.9 / +80.8 ps | `make pnr-x4` |
+| After layout, one-port: setup / hold at the slow (WC) corner, setup / hold at the fast (BC) corner | 0 ps | +168.9 / +58.9 / +462.5 / +15.1 ps | `make pnr-x1` |
+| After layout, one-port: worst recovery / removal at WC, at BC | 0 ps | +350.1 / +274.9, +1,088.7 / +118.3 ps | `make pnr-x1` |
+| After layout, four-port: setup / hold WC, setup / hold BC | 0 ps | +142.6 / +62.0 / +431.4 / +14.0 ps | `make pnr-x4` |
+| After layout, four-port: worst recovery / removal at WC, at BC | 0 ps | +480.7 / +252.5, +1,130.6 / +112.3 ps | `make pnr-x4` |
 | Router DRC violations / unrouted nets, one-port / four-port | 0 / 0 | 0 / 0, 0 / 0 | `make pnr` |
-| Cells and area after layout, one-port / four-port | | 275,827 cells, 40,730 um2 / 389,207 cells, 56,439 um2 | `make pnr` |
-| Hold buffers inserted by layout, one-port / four-port (before the port budgets were counted from a clock behind a tree: about 14,200 / 50,500, with 41,122 / 60,422 um2 after layout) | | 2,891 / 9,155 | `make pnr` |
+| Cells and area after layout, one-port / four-port | | 273,009 cells, 40,306 um2 / 386,204 cells, 56,190 um2 | `make pnr` |
+| Hold buffers inserted by layout, one-port / four-port (before the port budgets were counted from a clock behind a tree: about 14,200 / 50,500, with 41,122 / 60,422 um2 after layout) | | 3,639 / 5,480 | `make pnr` |
 | Equivalence with the RTL of the netlist with kept units, level by level: the top with the units as boxes, each unit and engine part at the parameters of its instance, the reset synchronizer alone, one-port / four-port | proved, 3,600 s each | 17 of 18 proved, slowest 38 s, write trackers no answer / 27 of 28 proved, slowest 41 s, write trackers no answer | `make equiv-hier-x1`, `make equiv-hier-x4` |
 | Equivalence of the routed netlist with the synthesized netlist it was laid out from, one-port / four-port | proved | proved in 26 s / 23 s | `make equiv-routed` |
 | Synthesized and routed netlists run full-line writes, reads and snoops against the RTL's checkers, one-port / four-port | pass | pass / pass | `make gates` |
@@ -149,12 +149,12 @@ reasoning or a probe.
   synthesis leaves the buffers of some high-fan-out nets to layout and this timing sees those nets
   unbuffered. The four-port netlist's 37.3 ps (in the write engine) is therefore no firm margin, and
   the layout's figures are the sign-off.
-- Layout of the four-port variant inserts 9,155 hold buffers against 2,891 on the one-port variant.
+- Layout of the four-port variant inserts 5,480 hold buffers against 3,639 on the one-port variant.
   Where they sit was not examined.
 - The port budgets count from a virtual clock 340 ps behind the ideal clock, one figure for both
   builds and both corners. The slow-corner trees reported by layout are 351 to 397 ps (one-port) and
   379 to 444 ps (four-port), and the fast-corner tree is about 200 ps, read from timing paths rather
-  than measured in full. At 380 ps the one-port layout missed hold at BC by 9.2 ps on outputs such as
+  than measured in full, and not read again on the current layouts. At 380 ps the one-port layout missed hold at BC by 9.2 ps on outputs such as
   `s_rdata_o[49]`, so 340 ps was kept, and the inputs still take some hold buffers.
 - The equivalence checker gave no answer on the write trackers (`ckb_wr_trk`) of either variant
   since this release's changes to that unit (inconclusive after 3,223 s and 3,145 s beside other
