@@ -120,8 +120,8 @@ same result, on Verilator.
 | Router DRC violations / unrouted nets, one-port / four-port | 0 / 0 | 0 / 0, 0 / 0 | `make pnr` |
 | Cells and area after layout, one-port / four-port | | 273,009 cells, 40,306 um2 / 386,204 cells, 56,190 um2 | `make pnr` |
 | Hold buffers inserted by layout, one-port / four-port (before the port budgets were counted from a clock behind a tree: about 14,200 / 50,500, with 41,122 / 60,422 um2 after layout) | | 3,639 / 5,480 | `make pnr` |
-| Equivalence with the RTL of the netlist with kept units, level by level: the top with the units as boxes, each unit and engine part at the parameters of its instance, the reset synchronizer alone, one-port / four-port | proved, 3,600 s each | 17 of 18 proved, slowest 38 s, write trackers no answer / 27 of 28 proved, slowest 41 s, write trackers no answer | `make equiv-hier-x1`, `make equiv-hier-x4` |
-| Equivalence of the routed netlist with the synthesized netlist it was laid out from, one-port / four-port | proved | proved in 26 s / 23 s | `make equiv-routed` |
+| Equivalence with the RTL of the netlist with kept units, level by level: the top with the units as boxes, each unit and engine part at the parameters of its instance, the reset synchronizer alone, one-port / four-port | proved, 3,600 s each | 18 of 18 proved, slowest 243 s (write trackers) / 28 of 28 proved, slowest 264 s (write trackers) | `make equiv-hier-x1`, `make equiv-hier-x4` |
+| Equivalence of the routed netlist with the synthesized netlist it was laid out from, one-port / four-port | proved | proved in 9 s / 15 s | `make equiv-routed` |
 | Synthesized and routed netlists run full-line writes, reads and snoops against the RTL's checkers, one-port / four-port | pass | pass / pass | `make gates` |
 | Control outputs known after a reset started from X, one-port / four-port | all | 17 of 17 / 32 of 32 | `make gates` |
 | Mutants (deliberate test bugs) of the bridge, 40 rows | 30 faults, at most 2 waived | 38 killed, 2 waived as equivalent | `make mutants` |
@@ -156,11 +156,6 @@ reasoning or a probe.
   379 to 444 ps (four-port), and the fast-corner tree is about 200 ps, read from timing paths rather
   than measured in full, and not read again on the current layouts. At 380 ps the one-port layout missed hold at BC by 9.2 ps on outputs such as
   `s_rdata_o[49]`, so 340 ps was kept, and the inputs still take some hold buffers.
-- The equivalence checker gave no answer on the write trackers (`ckb_wr_trk`) of either variant
-  since this release's changes to that unit (inconclusive after 3,223 s and 3,145 s beside other
-  jobs, and after 2,382 s of a second one-port run on four threads), so the chain from the RTL to
-  the routed netlist is not closed there. Every other level
-  is proved (`make equiv-hier`).
 - The routed netlist is proved against the synthesized netlist whole, register by register, not
   unit by unit, because the floorplan removes the drivers of module outputs that nothing reads and
   the checker then refuses a routed unit alone.
