@@ -85,6 +85,7 @@ module ckb_hn_trk_req
   logic [NumTrk-1:0][HnTrkW-1:0] pred_q;
 
   logic [NumReqTrk-1:0][AgentW-1:0] r_agent_q;
+  logic [NumReqTrk-1:0][NumAgents-1:0] r_agent_onehot_q;  // for the link-down lookup
   ckb_hn_kind_e [NumReqTrk-1:0] r_kind_q;
   logic [NumReqTrk-1:0][TxnW-1:0] r_txn_q;
   logic [NumReqTrk-1:0][AddrBytes-1:0] r_apar_q;
@@ -112,7 +113,7 @@ module ckb_hn_trk_req
     assign busy[t] = (rt_q[t] != RT_FREE);
     assign chain[t] = (rt_q[t] == RT_CHAIN);
     assign ending[t] = retire_valid_q && (retire_idx_q == ReqTrkW'(t));
-    assign r_down[t] = down_all[r_agent_q[t]];
+    assign r_down[t] = ((r_agent_onehot_q[t] & down_i) != '0);
   end
 
   for (genvar e = 0; e < NumEvTrk; e++) begin : g_ev_vec
@@ -885,6 +886,7 @@ module ckb_hn_trk_req
       laddr_q[free_idx_q] <= adm_i.laddr;
       pred_q[free_idx_q] <= adm_pred;
       r_agent_q[free_idx_q] <= adm_i.agent;
+      r_agent_onehot_q[free_idx_q] <= NumAgents'(1) << adm_i.agent;
       r_kind_q[free_idx_q] <= adm_i.kind;
       r_txn_q[free_idx_q] <= adm_i.txn;
       r_apar_q[free_idx_q] <= adm_i.apar;
