@@ -35,7 +35,7 @@ module ckb_hn_trk_snp
     input  logic [NumAgents-1:0] snp_ready_i,
     input  logic [NumAgents-1:0] open_i,  // room at the port, registered
 
-    output logic [NumTrk-1:0] busy_o,  // snoops to send or answer, or an owner wait
+    output logic [NumTrk-1:0] busy_o,  // snoops to send, in the slice or out, or an owner wait
     output logic [NumTrk-1:0][NumAgents-1:0] ret_o,
 
     // answer or H5 wait held up by its agent while another request waits, agent one-hot
@@ -53,8 +53,8 @@ module ckb_hn_trk_snp
 
   typedef struct packed {
     logic [AgentW-1:0] agent;
-    ckb_hn_snp_t snp;
-  } snp_out_t;
+    logic [TxnW-1:0] tag;
+  } snp_slot_t;
 
   logic [NumTrk-1:0][NumAgents-1:0] todo_q, todo_d;
   logic [NumTrk-1:0][NumAgents-1:0] out_q, out_d;
@@ -106,61 +106,156 @@ module ckb_hn_trk_snp
   // SNOOP PICK
   // Only agents whose port has room are picked, so a snoop held back by one agent's credits
   // waits in its tracker and never in the shared output slice.
+  logic [NumAgents-1:0] avail;
   logic [NumTrk-1:0] pick_req;
   logic [NumTrk-1:0] pick_onehot;
-  logic [TagIdxW-1:0] pick_tag;
   logic pick_valid;
   logic [NumTrk-1:0][AgentW-1:0] first_agent;
   logic slot_ready;
   logic pick_take;
 
+  assign avail = open_i & ~down_i;
+
   for (genvar t = 0; t < NumTrk; t++) begin : g_first
     always_comb begin
       first_agent[t] = '0;
       for (int a = NumAgents - 1; a >= 0; a--) begin
-        if (todo_q[t][a] && open_i[a] && !down_i[a]) begin
+        if (todo_q[t][a] && avail[a]) begin
           first_agent[t] = AgentW'(a);
         end
       end
     end
-    assign pick_req[t] = ((todo_q[t] & open_i & ~down_i) != '0) && !quiet_i[t];
+    assign pick_req[t] = ((todo_q[t] & avail) != '0) && !quiet_i[t];
   end
 
-  ckb_rr_arb #(
-      .N(NumTrk)
-  ) u_pick (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (pick_req),
-      .advance_i  (pick_take),
-      .gnt_o      (pick_onehot),
-      .gnt_idx_o  (pick_tag),
-      .gnt_valid_o(pick_valid)
-  );
+  // ROUND ROBIN IN TWO HALVES
+  // Each half finds its first request above the pointer and its first request overall, and selects
+  // the agent and tag of both. The halves' flags then choose one of the four. This gives the winner
+  // and pointer of one round robin over all trackers, with the selects running beside the flags.
+  localparam int unsigned HalfTrk = (NumTrk + 1) / 2;
+  localparam int unsigned OutW = $bits(snp_slot_t);
 
+  logic [2*HalfTrk-1:0] req_pad;
+  snp_slot_t [2*HalfTrk-1:0] entry;
+  logic [1:0][HalfTrk-1:0] mask_q, mask_d;  // requesters above the last winner
+  logic [1:0][HalfTrk-1:0] masked_gnt;
+  logic [1:0][HalfTrk-1:0] plain_gnt;
+  logic [1:0] masked_any;
+  logic [1:0] plain_any;
+  snp_slot_t [1:0] masked_out;
+  snp_slot_t [1:0] plain_out;
+  logic [1:0] use_masked;
+  logic [1:0] use_plain;
+  logic [1:0][HalfTrk-1:0] won;
+  snp_slot_t pick_out;
+
+  assign req_pad = (2 * HalfTrk)'(pick_req);
+
+  for (genvar t = 0; t < 2 * HalfTrk; t++) begin : g_entry
+    if (t < NumTrk) begin : g_trk
+      assign entry[t].agent = first_agent[t];
+      assign entry[t].tag = TxnW'(t);
+    end else begin : g_pad
+      assign entry[t] = '0;
+    end
+  end
+
+  // first request of each search
+  for (genvar h = 0; h < 2; h++) begin : g_half
+    logic [HalfTrk-1:0] req;
+    logic [HalfTrk-1:0] masked_req;
+    logic [HalfTrk-1:0] masked_below;
+    logic [HalfTrk-1:0] plain_below;
+    logic [OutW-1:0][HalfTrk-1:0] column;
+
+    assign req = req_pad[h*HalfTrk+:HalfTrk];
+    assign masked_req = req & mask_q[h];
+
+    for (genvar i = 0; i < HalfTrk; i++) begin : g_bit
+      if (i == 0) begin : g_first
+        assign masked_below[i] = 1'b0;
+        assign plain_below[i] = 1'b0;
+      end else begin : g_rest
+        assign masked_below[i] = (masked_req[i-1:0] != '0);
+        assign plain_below[i] = (req[i-1:0] != '0);
+      end
+      assign masked_gnt[h][i] = masked_req[i] && !masked_below[i];
+      assign plain_gnt[h][i] = req[i] && !plain_below[i];
+    end
+
+    assign masked_any[h] = (masked_req != '0);
+    assign plain_any[h] = (req != '0);
+    assign won[h] = (masked_gnt[h] & {HalfTrk{use_masked[h]}}) |
+        (plain_gnt[h] & {HalfTrk{use_plain[h]}});
+
+    // A winning half keeps the trackers above its winner, which are those with a request below
+    // them in the winning search. A lower half that loses keeps none, an upper half all.
+    always_comb begin
+      mask_d[h] = mask_q[h];
+      if (pick_take) begin
+        if (use_masked[h]) begin
+          mask_d[h] = masked_below;
+        end else if (use_plain[h]) begin
+          mask_d[h] = plain_below;
+        end else begin
+          mask_d[h] = (h == 0) ? '0 : '1;
+        end
+      end
+    end
+
+    for (genvar b = 0; b < OutW; b++) begin : g_out
+      for (genvar i = 0; i < HalfTrk; i++) begin : g_col
+        assign column[b][i] = entry[h*HalfTrk+i][b];
+      end
+      assign masked_out[h][b] = ((masked_gnt[h] & column[b]) != '0);
+      assign plain_out[h][b] = ((plain_gnt[h] & column[b]) != '0);
+    end
+  end
+
+  // choice among the four
+  assign use_masked[0] = masked_any[0];
+  assign use_masked[1] = !masked_any[0] && masked_any[1];
+  assign use_plain[0] = !masked_any[0] && !masked_any[1];
+  assign use_plain[1] = !masked_any[0] && !masked_any[1] && !plain_any[0];
+
+  assign pick_valid = plain_any[0] || plain_any[1];
   assign pick_take = pick_valid && slot_ready;
+  assign pick_onehot = NumTrk'(won);
+
+  always_comb begin
+    if (use_masked[0]) begin
+      pick_out = masked_out[0];
+    end else if (use_masked[1]) begin
+      pick_out = masked_out[1];
+    end else if (plain_any[0]) begin
+      pick_out = plain_out[0];
+    end else begin
+      pick_out = plain_out[1];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_q <= '1;
+    end else begin
+      mask_q <= mask_d;
+    end
+  end
 
   // OUTPUT SLICE
   // Two entries, so that one snoop leaves each cycle while ready stays high. A snoop to an agent
   // whose link goes down is dropped here: the tracker already counts it as returned.
+  // The entries hold the agent and tag only, and the line address is read from the tracker at the
+  // output, which keeps the wide select off the pick. A tracker counts as busy while its snoop is
+  // in the slice, so its line stays until the snoop leaves.
   logic main_valid_q;
   logic spare_valid_q;
-  snp_out_t main_q;
-  snp_out_t spare_q;
-  snp_out_t pick_out;
+  snp_slot_t main_q;
+  snp_slot_t spare_q;
+  logic [2**TagIdxW-1:0][LineAddrW-1:0] laddr_pad;
   logic main_take;
   logic main_drop;
   logic spare_drop;
-
-  // Both selects read arrays padded to a power of two, so that they are plain mux trees.
-  logic [2**TagIdxW-1:0][AgentW-1:0] first_pad;
-  logic [2**TagIdxW-1:0][LineAddrW-1:0] laddr_pad;
-
-  assign first_pad = (2**TagIdxW * AgentW)'(first_agent);
-  assign laddr_pad = (2**TagIdxW * LineAddrW)'(laddr_i);
-  assign pick_out.agent = first_pad[pick_tag];
-  assign pick_out.snp.tag = TxnW'(pick_tag);
-  assign pick_out.snp.laddr = laddr_pad[pick_tag];
 
   assign slot_ready = !spare_valid_q;
   assign main_take = main_valid_q && snp_ready_i[AgentIdxW'(main_q.agent)];
@@ -194,9 +289,12 @@ module ckb_hn_trk_snp
     end
   end
 
+  assign laddr_pad = (2**TagIdxW * LineAddrW)'(laddr_i);
+
   assign snp_valid_o = main_valid_q;
   assign snp_agent_o = main_q.agent;
-  assign snp_o = main_q.snp;
+  assign snp_o.tag = main_q.tag;
+  assign snp_o.laddr = laddr_pad[TagIdxW'(main_q.tag)];
 
   // HELD ANSWERS
   // A held answer or H5 wait ages on the tracker's snoop age, which is idle while the tracker has
@@ -239,7 +337,7 @@ module ckb_hn_trk_snp
     for (genvar a = 0; a < NumAgents; a++) begin : g_agent
       logic hit;
       assign hit = rsp_valid_q[a] && (rsp_tag_q[a] == TxnW'(t)) && out_q[t][a];
-      assign picked[a] = pick_take && pick_onehot[t] && (first_agent[t] == AgentW'(a));
+      assign picked[a] = slot_ready && pick_onehot[t] && (first_agent[t] == AgentW'(a));
       assign answered[a] = hit;
       // Presence ends on either answer. Only PENDING from the owner in view keeps a wait.
       assign owner_pending[a] = hit && rsp_pending_q[a] && view_q[t] &&
@@ -311,7 +409,8 @@ module ckb_hn_trk_snp
     // owner wait while an answer to the owner finds no RSP credit
     assign owner_stall[t] = wait_q[t] && rsp_wait_i[AgentIdxW'(owner_q[t])];
 
-    assign busy_o[t] = (todo_q[t] != '0) || (out_q[t] != '0) || wait_q[t];
+    assign busy_o[t] = (todo_q[t] != '0) || (out_q[t] != '0) || wait_q[t] ||
+        (main_valid_q && (main_q.tag == TxnW'(t))) || (spare_valid_q && (spare_q.tag == TxnW'(t)));
     assign ret_o[t]  = ret_q[t];
   end
 
@@ -420,6 +519,9 @@ module ckb_hn_trk_snp
   `CKB_ASSERT(a_load_idle, load_valid_i |-> (out_q[TagIdxW'(load_tag_i)] == '0))
   `CKB_ASSERT(a_todo_out_apart, (todo_q & out_q) == '0)
   `CKB_ASSERT(a_pick_room, pick_take |-> open_i[AgentIdxW'(pick_out.agent)])
+  `CKB_ASSERT(a_pick_onehot, $onehot0(pick_onehot))
+  `CKB_ASSERT(a_pick_in_req, (pick_onehot & ~pick_req) == '0)
+  `CKB_ASSERT(a_pick_tag, pick_valid |-> pick_onehot[TagIdxW'(pick_out.tag)])
   `CKB_ASSERT(a_wait_in_view, (wait_q & ~view_q) == '0)
   `CKB_COVER(c_timeout, tmo_fault_o != '0)
   `CKB_COVER(c_tag_fault, tag_fault_o != '0)
