@@ -85,7 +85,7 @@ module ckb_hn_trk_req
   logic [NumTrk-1:0][HnTrkW-1:0] pred_q;
 
   logic [NumReqTrk-1:0][AgentW-1:0] r_agent_q;
-  logic [NumReqTrk-1:0][NumAgents-1:0] r_agent_onehot_q;  // for the link-down lookup
+  logic [NumReqTrk-1:0][NumAgents-1:0] r_agent_onehot_q;  // for lookups by agent
   ckb_hn_kind_e [NumReqTrk-1:0] r_kind_q;
   logic [NumReqTrk-1:0][TxnW-1:0] r_txn_q;
   logic [NumReqTrk-1:0][AddrBytes-1:0] r_apar_q;
@@ -334,7 +334,8 @@ module ckb_hn_trk_req
       room_i[AgentIdxW'(r_agent_q[rsp_trk])];
 
   for (genvar t = 0; t < NumReqTrk; t++) begin : g_ans_req
-    assign grant_req[t] = (rt_q[t] == RT_GRANT) && !r_down[t] && room_i[AgentIdxW'(r_agent_q[t])];
+    assign grant_req[t] = (rt_q[t] == RT_GRANT) && !r_down[t] &&
+        ((r_agent_onehot_q[t] & room_i) != '0);
     assign mem_req[t] = (rt_q[t] == RT_MEM) && !r_down[t] && !r_wblock_q[t];
     assign r_err[t] = r_range_q[t] || r_perr_q[t];
   end
@@ -406,7 +407,7 @@ module ckb_hn_trk_req
     assign data_wait = (rt_q[t] == RT_MEM_WAIT) && dat_wait_i[t];
     assign own_wait = (rt_q[t] == RT_OWN_WAIT);
     for (genvar a = 0; a < NumAgents; a++) begin : g_agent
-      assign held_o[t][a] = (r_agent_q[t] == AgentW'(a)) && queued &&
+      assign held_o[t][a] = r_agent_onehot_q[t][a] && queued &&
           (data_wait || (grant_wait && !room_late_q[a]) || (sent_wait && stall_late_q[a]) ||
            (own_wait && rsp_wait_i[a]));
     end
