@@ -59,6 +59,7 @@ module tb_hn_trk;
   int walk_len;
   int min_down;
   int tag_count;  // snoop responses with a bad tag
+  int early_pct;  // a snoop held at the home is answered before it leaves
   int silent_agent;  // answers no snoop, or -1
   int tick_period;
   int snp_timeout;
@@ -431,6 +432,8 @@ module tb_hn_trk;
   } dlv_item_t;
 
   snp_item_t snp_in[NA][$];
+  bit early[NumTrk][NA];  // answered while still held at the home
+  int early_hold[NA];  // cycles the agent still holds SNP ready low
   srsp_item_t srsp_out[NA][$];
   dlv_item_t dlv_q[NA][$];
   int version_next;
@@ -557,6 +560,7 @@ module tb_hn_trk;
     walk_len = 60;
     min_down = 20;
     tag_count = 0;
+    early_pct = 0;
     silent_agent = -1;
     tick_period = 0;
     snp_timeout = 0;
@@ -740,6 +744,16 @@ module tb_hn_trk;
         snp_ready_pct = 50;
         cover_need["down_snoop_out"] = 2;
         cover_need["down_aborted"] = 5;
+      end
+      "early_answer": begin
+        num_reqs = 400;
+        num_lines = 8;
+        req_pct = 15;
+        kind_w = '{10, 40, 40, 10};
+        snp_ready_pct = 70;
+        early_pct = 30;
+        cover_need["early_answer"] = 20;
+        cover_need["answered_in_slice"] = 10;
       end
       "tag": begin
         num_reqs = 600;
@@ -1892,6 +1906,10 @@ module tb_hn_trk;
     if (!ctx[tag].exp[a] || ctx[tag].sent[a])
       fail($sformatf("snoop of tag %0d to agent %0d, not a holder to snoop", tag, a));
     ctx[tag].sent[a] = 1'b1;
+    if (early[tag][a]) begin
+      early[tag][a] = 1'b0;
+      return;
+    end
     if (link_down[a]) return;
     item.due = now + rand_in(1, snp_lat_max);
     item.tag = tag;
@@ -1902,6 +1920,7 @@ module tb_hn_trk;
   function automatic void srsp_sent(int a, srsp_item_t o);
     int tag = o.tag;
     if (tag >= NumTrk || !ctx[tag].active) return;
+    if (early[tag][a]) count("answered_in_slice");
     if (o.pending) begin
       ctx[tag].pend[a] = 1'b1;
       if (ctx[tag].owner_v && ctx[tag].owner == a) begin
@@ -2455,6 +2474,18 @@ module tb_hn_trk;
       end
     end
     if (snp_valid && snp_ready[snp_agent]) snp_taken(int'(snp_agent), snp);
+    if (early_pct > 0 && snp_valid && !snp_ready[snp_agent] && !link_down[snp_agent] &&
+        int'(snp.tag) < NumTrk && ctx[snp.tag].active && !ctx[snp.tag].sent[snp_agent] &&
+        !early[snp.tag][snp_agent] && chance(early_pct)) begin
+      snp_item_t item;
+      item.due = now;
+      item.tag = int'(snp.tag);
+      item.laddr = snp.laddr;
+      early[snp.tag][snp_agent] = 1'b1;
+      agent_snoop(int'(snp_agent), item);
+      early_hold[snp_agent] = srsp_lat_max + rand_in(4, 12);
+      count("early_answer");
+    end
     for (int a = 0; a < NA; a++) begin
       if (rsp_valid[a] && rsp_ready[a]) begin
         if (latency_check && rsp[a].op == OP_GRANT) begin
@@ -2502,6 +2533,10 @@ module tb_hn_trk;
     mwr_ready_nx = chance(mwr_ready_pct);
     for (int a = 0; a < NA; a++) begin
       snp_ready_nx[a] = chance(snp_ready_pct);
+      if (early_hold[a] > 0) begin
+        snp_ready_nx[a] = 1'b0;
+        early_hold[a]--;
+      end
       snp_room_nx[a] = chance(snp_room_pct);
       rsp_ready_nx[a] = !link_down[a] && chance(rsp_ready_pct) && !holding(a);
       if (directed) begin
