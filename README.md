@@ -340,13 +340,13 @@ Its register header is `sw/include/ckb_hn_regs.h`. The ID register reads magic 0
 | Get-ownership invalidating every other agent: SNP flits | one per cycle | one per cycle | `make test` (`test_hn_perf`) |
 | Lock-grant after a lock flit with no holder / after the holder's unlock flit, also with every write entry busy | 8 cycles | 7 / 7 / 7 | `make test` (`test_hn_lock`) |
 | Single-bit parity fault at the pins of every agent and memory channel, and at every injection point, to the fault pins (the bits swept are listed under known issues) | 16 cycles | 4 to 11 | `make test` (`test_hn_sweep`, `test_hn_safety`) |
-| One agent holding back its SNP credits with 12 snoops due to it: worst delay of the snoops to two other agents in the same burst, held / not held | the run without the hold, plus 4 cycles | 34 / 52 cycles | `make test` (`test_hn_credit_depth`) |
+| One agent holding back its SNP credits with 12 snoops due to it: worst delay of the snoops to two other agents in the same burst, held / not held | the run without the hold, plus 4 cycles | 38 / 52 cycles | `make test` (`test_hn_credit_depth`) |
 | One agent holding back its RSP credits with 40 write-acks waiting, write caps of 8: the bridge's write-ack after its write-line, held / not held | the run without the hold | 61 / 61 cycles | `make test` (`test_hn_credits`) |
 | One agent holding back its DAT out credits in the middle of a line: read latency and rate of the other agents, held against not held | the run without the hold | equal | `make test` (`test_hn_credit_depth`) |
 | Agent link-down to its acknowledge raised again, filter idle / other agents streaming on the walk's bank | 8,240 cycles plus drain | 1,032 / 8,155 | `make test` (`test_hn_review`) |
 | First acknowledge after reset | after the reset walk, within 1,040 cycles | 1,031 cycles | `make test` (`test_hn_link`) |
-| Setup slack at 575 MHz, slow corner, wires by fan-out / expected after layout | 0 ps | -96.6 / +203.0 ps, missed with wires by fan-out | `make synth-hn` |
-| Cells, registers, RAM macros and area after synthesis | | 242,077 cells, 52,072 registers, 44 macros, 57,366 um2 | `make synth-hn` |
+| Setup slack at 575 MHz, slow corner, wires by fan-out / expected after layout | 0 ps | +28.0 / +177.0 ps | `make synth-hn` |
+| Cells, registers, RAM macros and area after synthesis | | 255,513 cells, 53,278 registers, 44 macros, 59,297 um2 | `make synth-hn` |
 | Full-line writes of the one-port bridge's RTL on agent 0, one ID, memory answering 40 cycles after each address: W channel after the first 200 lines, over 640 lines | 0.90 of 32 B/cycle | 1.000 | `make test` (`test_hn_sys_perf`) |
 | Full-line reads, the same set-up: R channel | 0.90 of 32 B/cycle | 1.000 | `make test` (`test_hn_sys_perf`) |
 | Link-down of an idle agent to its acknowledge raised again, the other three agents streaming through the bridge and CPUs (review case HN3) | 8,240 cycles | 7,964 | `make test` (`test_hn_sys_perf`) |
@@ -360,13 +360,11 @@ Its register header is `sw/include/ckb_hn_regs.h`. The ID register reads magic 0
 ### Known issues
 
 - The home node has not been laid out or checked for equivalence. `make synth-hn` shows hold at
-  the fast corner before layout at -0.2 ps, which layout repairs on the bridge but was not run here.
-  With wires by fan-out it misses setup by 96.6 ps at 58 endpoints, all on the snoop pick from the
-  registered port room through the pick to the snoop output stage, a path that this release did not
-  change. Synthesis gave +17.0 ps and +1.7 ps on earlier states of the RTL that differed elsewhere,
-  so the figure moves by about 100 ps between runs, and the estimate after layout is +203.0 ps. No
-  register stage was added to that path. The RTL just before the grant's one-hot select
-  missed by 93.8 ps on the path from the answer queues' room to an answer queue.
+  the fast corner before layout at -1.1 ps, which layout repairs on the bridge but was not run here.
+  With wires by fan-out it meets setup by 28.0 ps, worst from an agent port's link state to the
+  memory port's read pick (`u_mem/u_rd.pick_q`), then 64.8 ps in the transaction table and 124.7 ps
+  in the lock unit. As on the bridge, these figures move by up to some 250 ps on paths whose logic
+  did not change, so 28.0 ps is no firm margin.
 - Seven of the home node's RTL cover properties are not reached by any test, and are listed with
   what was tried in `dv/coverage_waivers.txt`. Three of them (`c_rejoin`, `c_dato_no_credit`,
   `c_out_full`) look unreachable in the current RTL, which was not proven.
