@@ -125,7 +125,7 @@ same result, on Verilator.
 | Synthesized and routed netlists run full-line writes, reads and snoops against the RTL's checkers, one-port / four-port | pass | pass / pass | `make gates` |
 | Control outputs known after a reset started from X, one-port / four-port | all | 17 of 17 / 32 of 32 | `make gates` |
 | Mutants (deliberate test bugs) of the bridge, 40 rows | 30 faults, at most 2 waived | 38 killed, 2 waived as equivalent | `make mutants` |
-| Lines / branches reached, one-port RTL, 30 points excluded | 90% / 90% | 99.6% / 99.1% | `make coverage` |
+| Lines / branches reached, one-port RTL, 30 points excluded | 90% / 90% | 99.6% / 99.0% | `make coverage` |
 | Lines / branches reached, four-port RTL, 20 points excluded | 90% / 90% | 99.7% / 99.1% | `make coverage` |
 | RTL cover properties / cocotb cover points hit | all, or listed | 21 of 21 / 21 of 21 | `make coverage` |
 | Write-engine properties at four trackers | all proved | 13 of 13: 3 unbounded, 10 bounded at 12 to 30 cycles | `make formal` |
@@ -351,9 +351,9 @@ Its register header is `sw/include/ckb_hn_regs.h`. The ID register reads magic 0
 | Full-line reads, the same set-up: R channel | 0.90 of 32 B/cycle | 1.000 | `make test` (`test_hn_sys_perf`) |
 | Link-down of an idle agent to its acknowledge raised again, the other three agents streaming through the bridge and CPUs (review case HN3) | 8,240 cycles | 7,964 | `make test` (`test_hn_sys_perf`) |
 | Flush of the bridge under traffic with CPUs on the same lines, to the safe state | 4,000 cycles | 571 | `make test` (`test_hn_sys_links`) |
-| Mutants (deliberate test bugs) of the home node's eight units, 30 rows | 30 faults, at most 2 waived | 28 killed, 2 waived | `make mutants` |
-| Lines / branches reached, home node RTL, 11 points excluded | 90% / 90% | 99.4% / 98.6% | `make coverage` |
-| RTL cover properties of the home node hit | all, or listed | 104 of 111, the others listed | `make coverage` |
+| Mutants (deliberate test bugs) of the home node's eight units, 31 rows | 30 faults, at most 2 waived | 29 killed, 2 waived | `make mutants` |
+| Lines / branches reached, home node RTL, 11 points excluded | 90% / 90% | 99.5% / 98.8% | `make coverage` |
+| RTL cover properties of the home node hit | all, or listed | 107 of 114, the others listed | `make coverage` |
 | Lock unit properties at two agents / scheduler properties at three agents | all proved | 17 of 17, bounded at 10 to 14 cycles / 15 of 15: 13 unbounded, 2 bounded at 16 cycles | `make formal` |
 | Message model / cycle model, states explored | no error, no deadlock | 2,077,993 / 6,203,764 | `make model` |
 
