@@ -208,8 +208,10 @@ An active request tracker sends ``SF_ACQ``. On ``SFR_DONE`` it goes on to memory
 On ``SFR_SNOOP`` it records the holders to snoop (sharers and owner, without the requester, and only
 the owner for reads), and the snoop picker sends one SNP per cycle over all trackers, with the
 tracker index as tag. It picks only agents whose port shows SNP room, so a snoop to an agent that
-holds back its SNP credits waits in its tracker while snoops to the other agents go on. A tracker's
-snoops age from the cycle its holders are recorded, sent or not. Past the snoop response timeout,
+holds back its SNP credits waits in its tracker while snoops to the other agents go on. The picker
+is a round robin built in two halves of the trackers, and its output stage holds only agent and tag.
+The line address is read from the tracker at the output, so a tracker counts as busy until its
+snoop has left that stage, also when its agent answers early. A tracker's snoops age from the cycle its holders are recorded, sent or not. Past the snoop response timeout,
 every agent with a snoop of that tracker out, or still to send while its port shows no room, is
 reported. Each snoop response clears its agent's bit. PENDING from the recorded owner sets the owner
 wait, which ends when a release-class message from that agent is applied on the line. Once nothing
