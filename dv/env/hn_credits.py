@@ -1,3 +1,5 @@
+from dv.env.hn_ext import TRK_CAP_BASE, WR_CAP_BASE, ExtEnv
+from dv.env.hn_scenarios import quiet_cpus
 from dv.model.hn_flit import (
     LINE_BYTES,
     OP_GET_OWN,
@@ -13,6 +15,24 @@ from dv.model.hn_flit import (
 
 READ_OPS = (OP_RD_ONCE, OP_RD_SHARED, OP_RD_UNIQUE)
 OUT_POOLS = ("snp", "rsp", "dato")
+CALM = {"credit_stall": 0.0, "send_stall": 0.0, "mem_ready_stall": 0.0, "mem_valid_stall": 0.0, "interleave": 0.0}
+
+
+# CAPS SHARED OUT
+async def capped_env(dut, seed, cap, snp_timeout, tick_div, **options):
+    """Every agent's TRK_CAP and WR_CAP at cap, the snoop timeout and prescaler set, no random
+    stalls and no traffic but the test's."""
+    env = ExtEnv(dut, seed=seed, **CALM, **options)
+    await env.start()
+    quiet_cpus(env)
+    for a in range(len(env.ports)):
+        await env.write(TRK_CAP_BASE + 4 * a, cap)
+        await env.write(WR_CAP_BASE + 4 * a, cap)
+    await env.set_reg("SNP_TIMEOUT", snp_timeout)
+    await env.set_reg("TICK_DIV", tick_div)
+    # The reset prescaler period of 256 cycles ends before the new one applies.
+    await env.cycles(300)
+    return env
 
 
 # CREDIT HOLD OF ONE AGENT

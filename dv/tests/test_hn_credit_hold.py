@@ -1,12 +1,11 @@
 import cocotb
 
-from dv.env.hn_credits import LinePool, answers, give_back, hold, home_holds
-from dv.env.hn_ext import HFC, TRK_CAP_BASE, ExtEnv
-from dv.env.hn_scenarios import completed, quiet_cpus
+from dv.env.hn_credits import LinePool, answers, capped_env, give_back, hold, home_holds
+from dv.env.hn_ext import HFC
+from dv.env.hn_scenarios import completed
 from dv.model.hn_flit import LINE_BYTES, OP_GET_OWN, OP_GRANT, OP_RD_ONCE, OP_RD_SHARED, OP_RD_UNIQUE
 
 LIMIT_US = 200
-WR_CAP_BASE = 0x140
 CAP_SHARE = 8  # trackers and write entries per agent, so that the caps share them out
 TICK_DIV = 1
 SNP_TIMEOUT = 32  # ticks
@@ -24,21 +23,10 @@ WATCH = 3000  # cycles a failure watches the later request for
 
 HOLDER, LATER, OTHER = 2, 3, 1
 FORMS = {"rsp": (OP_GET_OWN, OP_RD_ONCE), "dato": (OP_RD_UNIQUE, OP_RD_SHARED)}
-CALM = {"credit_stall": 0.0, "send_stall": 0.0, "mem_ready_stall": 0.0, "mem_valid_stall": 0.0, "interleave": 0.0}
 
 
 async def bring_up(dut, seed):
-    env = ExtEnv(dut, seed=seed, **CALM)
-    await env.start()
-    quiet_cpus(env)
-    for a in range(len(env.ports)):
-        await env.write(TRK_CAP_BASE + 4 * a, CAP_SHARE)
-        await env.write(WR_CAP_BASE + 4 * a, CAP_SHARE)
-    await env.set_reg("SNP_TIMEOUT", SNP_TIMEOUT)
-    await env.set_reg("TICK_DIV", TICK_DIV)
-    # The old prescaler period of 256 cycles ends before the new one applies.
-    await env.cycles(300)
-    return env
+    return await capped_env(dut, seed, CAP_SHARE, SNP_TIMEOUT, TICK_DIV)
 
 
 async def spend_credits(env, agent, pool, lines):

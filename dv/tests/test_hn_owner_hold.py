@@ -2,13 +2,12 @@ import random
 
 import cocotb
 
-from dv.env.hn_credits import LinePool, answers, first_snoop, give_back, hold, home_holds
-from dv.env.hn_ext import FAULT_LIMIT, HFC, TRK_CAP_BASE, ExtEnv
-from dv.env.hn_scenarios import completed, quiet_cpus
+from dv.env.hn_credits import LinePool, answers, capped_env, first_snoop, give_back, hold, home_holds
+from dv.env.hn_ext import FAULT_LIMIT, HFC
+from dv.env.hn_scenarios import completed
 from dv.model.hn_flit import LINE_BYTES, OP_GET_OWN, OP_RD_ONCE, OP_RD_SHARED, OP_WR_ACK, OP_WR_LINE
 
 LIMIT_US = 200
-WR_CAP_BASE = 0x140
 CAP_SHARE = 8  # trackers and write entries per agent
 ACK_ROOM = 5  # write-acks that the agent's answer queue and port hold beyond its write entries
 APPLIED = CAP_SHARE + ACK_ROOM  # write-lines applied while no write-ack can leave
@@ -42,22 +41,11 @@ CAP_WATCH = 600  # cycles after the held state settles in which no further write
 GIVE_AFTER = 4  # cycles from the PENDING response to the credits coming back, well inside the count
 H5_SETTLE = 50  # cycles between the owner's own read-shared and the later request
 
-CALM = {"credit_stall": 0.0, "send_stall": 0.0, "mem_ready_stall": 0.0, "mem_valid_stall": 0.0, "interleave": 0.0}
 
 
 # SET-UP
 async def bring_up(dut, seed, snp_timeout=SNP_TIMEOUT):
-    env = ExtEnv(dut, seed=seed, bridge=False, **CALM)
-    await env.start()
-    quiet_cpus(env)
-    for a in range(len(env.ports)):
-        await env.write(TRK_CAP_BASE + 4 * a, CAP_SHARE)
-        await env.write(WR_CAP_BASE + 4 * a, CAP_SHARE)
-    await env.set_reg("TICK_DIV", TICK_DIV)
-    await env.set_reg("SNP_TIMEOUT", snp_timeout)
-    # The old prescaler period of 256 cycles ends before the new one applies.
-    await env.cycles(300)
-    return env
+    return await capped_env(dut, seed, CAP_SHARE, snp_timeout, TICK_DIV, bridge=False)
 
 
 async def own(env, cpu, line, data):

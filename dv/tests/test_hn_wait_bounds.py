@@ -1,8 +1,8 @@
 import cocotb
 
-from dv.env.hn_credits import LinePool, answers, give_back, hold, home_holds, line_data
-from dv.env.hn_ext import HFC, TRK_CAP_BASE, ExtEnv
-from dv.env.hn_scenarios import completed, quiet_cpus
+from dv.env.hn_credits import LinePool, answers, capped_env, give_back, hold, home_holds, line_data
+from dv.env.hn_ext import HFC
+from dv.env.hn_scenarios import completed
 from dv.model.hn_flit import (
     FULL_MASK,
     LINE_BYTES,
@@ -18,7 +18,6 @@ from dv.model.hn_flit import (
 )
 
 LIMIT_US = 200
-WR_CAP_BASE = 0x140
 CAP_SHARE = 8  # four agents share the 32 request trackers and 32 write entries
 ACK_ROOM = 5  # write-acks that an agent's answer queue and port hold beyond its write entries
 TICK_DIV = 2
@@ -51,23 +50,12 @@ SET_STRIDE = NUM_SETS * LINE_BYTES
 SET_BASE = 0x700_0000
 FIRST_SET = 0x200  # clear of the sets that the fresh lines of LinePool take
 POOL_BASE = 0x600_0000
-CALM = {"credit_stall": 0.0, "send_stall": 0.0, "mem_ready_stall": 0.0, "mem_valid_stall": 0.0, "interleave": 0.0}
 SPEND_OP = {"rsp": OP_GET_OWN, "dato": OP_RD_ONCE}
 
 
 # SET-UP
 async def bring_up(dut, seed, timeout=SNP_TIMEOUT):
-    env = ExtEnv(dut, seed=seed, **CALM)
-    await env.start()
-    quiet_cpus(env)
-    for a in range(len(env.ports)):
-        await env.write(TRK_CAP_BASE + 4 * a, CAP_SHARE)
-        await env.write(WR_CAP_BASE + 4 * a, CAP_SHARE)
-    await env.set_reg("SNP_TIMEOUT", timeout)
-    await env.set_reg("TICK_DIV", TICK_DIV)
-    # The reset period of 256 cycles runs out before the new one applies.
-    await env.cycles(300)
-    return env
+    return await capped_env(dut, seed, CAP_SHARE, timeout, TICK_DIV)
 
 
 def set_lines(number, count=NUM_WAYS + 3):
