@@ -670,6 +670,7 @@ module ckb_hn_mem_rd
   // verilator lint_off SYNCASYNCNET
   `CKB_ASSERT_HANDSHAKE(a_rd, rd_valid_i, rd_ready_o, rd_i)
   `CKB_ASSERT(a_rd_free, rd_take |-> !busy_q[rd_i.trk])
+  `CKB_ASSERT(a_beat_trk, r_valid_q |-> (r_trk_oh_q == (NumReqTrk'(1) << r_trk)))
   `CKB_ASSERT(a_rd_agent, rd_take |-> (32'(rd_i.agent) < NumAgents))
   `CKB_ASSERT(a_ar_taken, (ar_valid_o && ar_ready_i) |-> rd_take)
   `CKB_ASSERT(a_slots_range, slots_q <= OutCntW'(OutDepth))

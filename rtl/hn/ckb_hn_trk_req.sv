@@ -938,6 +938,12 @@ module ckb_hn_trk_req
   `CKB_COVER(c_held_for_set, held_by_set != '0)
   `CKB_COVER(c_held_in_h5, held_in_h5 != '0)
 
+  // The agent's one-hot copy of every tracker in use matches its agent field
+  for (genvar t = 0; t < NumReqTrk; t++) begin : g_agent_assert
+    `CKB_ASSERT(a_agent_onehot,
+                busy[t] |-> (r_agent_onehot_q[t] == (NumAgents'(1) << r_agent_q[t])))
+  end
+
   // A sent report comes only for a grant given and not yet reported
   for (genvar a = 0; a < NumAgents; a++) begin : g_sent_assert
     `CKB_ASSERT(a_sent_given, (grant_sent_i[a] && !down_all[a]) |-> (given_q[a] != sent_q[a]))
