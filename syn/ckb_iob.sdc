@@ -39,9 +39,12 @@ set_load 3.9 [all_outputs]
 
 # RESET
 # The reset port is asynchronous to clk_i. Apart from the output gates below,
-# it reaches only the clear pins of the reset synchronizer, which asserts at
-# once and releases two edges later, so these arcs are not timed. The exception
-# names those pins, not every register cell, because synthesis builds the
+# it reaches clear pins only: those of the reset synchronizer's two registers
+# directly, and through the synchronizer's output gate, which ands it with the
+# second register, the clear pin of every other register. The reset so asserts
+# at once and releases two edges after the port rises, from the synchronizer's
+# register, so the arcs from the port are not timed. The exception names the
+# clear pins, not every register cell, because synthesis builds the
 # register-to-register paths of the four-port variant far slower when every
 # register is named as an end point.
 set_false_path -from [get_ports rst_ni] -to [all_registers -async_pins]
