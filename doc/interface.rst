@@ -1185,19 +1185,33 @@ The flush limit is counted from the cycle the bridge enters the flush, and a lim
 end at once. The flush is complete when no write tracker but a parked one is busy, no read tracker
 waits for data, no ownership is held and nothing is outstanding on the fabric. Read data and pieces
 that wait for RREADY do not hold it open. The bridge is then in the safe state.
-
-The flush completes within ``FLUSH_LIMIT`` + 9 cycles of the ``CMD.flush`` write's access phase or
-of the fatal fault's ``fault_event_o`` pulse (1,033 cycles at the reset limit), or within 4 cycles
-of the last REQ or DAT out flit that the bridge sends after the forced end, whichever is later.
-After the forced end the bridge sends only the messages already due: get-ownerships queued for their
-credit, releases and write-lines waiting for credits, and the release that answers a grant taken
-just before the forced end, which leaves some 10 cycles after it. These messages leave as the
-fabric returns their credits, so they hold the flush open for as long as the fabric keeps those
-credits. Where they have all left within 3,996 cycles, the flush completes within 4,000 cycles for
-a ``FLUSH_LIMIT`` of at most 3,991.
 Ports accept requests again and answer each with SLVERR (every R beat, and one B per write burst after
 its W data) without fabric traffic, and snoops are still answered. Remaining W beats of earlier bursts
 are consumed and those bursts are answered at the pace the master sets.
+
+After the flush starts, every write tracker that is busy ends once through the commit pipeline,
+which takes one tracker every second cycle: a line not yet requested ends there without a message, an
+owned line with its release, and a tracker whose get-ownership is outstanding once its grant comes,
+also a parked one after the forced end. Cycles are counted from the ``CMD.flush`` write's access
+phase or from the fatal fault's ``fault_event_o`` pulse. The flush completes within the latest of:
+
+- ``FLUSH_LIMIT`` + 9 cycles (1,033 cycles at the reset limit);
+- 2 *N* + 12 cycles, *N* being the write trackers that end through the commit pipeline after the
+  flush starts, where one whose release with a retry counted is in the pipeline as the flush starts
+  counts twice (*N* is at most 50, so this is at most 112 cycles). Up to four of these cycles are
+  for a merge of W data into a tracker that is under way as the flush starts;
+- 2 *M* + 10 cycles after a grant that a write tracker takes during the flush, *M* being the write
+  trackers that end through the commit pipeline from that grant on;
+- 4 cycles after the last REQ or DAT out flit that the bridge sends after the forced end.
+
+After the forced end the bridge sends only the messages already due: get-ownerships queued for their
+credit, releases and write-lines waiting for credits, the release that answers a grant taken just
+before the forced end, which leaves some 10 cycles after it, and the release that answers a late
+grant to a parked tracker. These messages leave as the fabric returns their credits, so they hold
+the flush open for as long as the fabric keeps those credits, and a late grant holds it open until
+its tracker has ended. Where those messages have all left within 3,996 cycles and every grant taken
+during the flush has come within 3,894 cycles, the flush completes within 4,000 cycles for a
+``FLUSH_LIMIT`` of at most 3,991.
 
 Software clears the faults and writes ``CMD.resume`` to leave the safe state. Resume is refused while
 a fatal fault status bit is set, and after a forced end of any kind. A forced end is a forced flush

@@ -60,9 +60,8 @@ Register map
      - ``FLUSH_LIMIT``
      - RW
      - 0x0000_0400
-     - [15:0] cycles of flush before outstanding transactions are ended by force. The flush completes
-       within 4,000 cycles for a limit of at most 3,991, once the messages due at the forced end have
-       left (see Flush and safe state in the interface specification).
+     - [15:0] cycles of flush before outstanding transactions are ended by force (see Flush and safe
+       state in the interface specification for the time the flush takes)
    * - 0x014
      - ``TIMEOUT``
      - RW

@@ -213,6 +213,16 @@ reasoning or a probe.
   That wait ends when the fabric returns the credits, which the flush needs anyway. A waiting write
   tracker whose domain has failed outside a flush still waits for the tracker ahead of it (found by
   reasoning).
+- The flush bound in the interface specification (Flush and safe state), with its terms for the
+  commit pipeline's drain and for grants taken during the flush, was checked by a probe run outside
+  `make test` on both variants (the same-line input with 2 to 48 bursts, ordered bursts with owned
+  lines behind a held head, a merge into a waiting tracker at each cycle around the flush start,
+  grants with and without error status near the forced end, a flush started by a fatal timeout, and
+  260 random runs per variant with 1 to 32 acquire credits and limits of 0 to 200 cycles); no test
+  in `make test` checks it, and no run reached the term for a release with a retry counted that is
+  in the pipeline as the flush starts. A parked tracker's late grant holds the flush open until its
+  tracker has ended, also a grant with error status, which sends nothing, so the 4,000-cycle flush
+  needs the fabric's late grants in time as well as its credits.
 - A design assertion that fires fails the test module on the simulator but not the test that drove
   it, and on Verilator it ends the run, so the module's later tests fail unrun. The seeds of
   flush_completes_while_link_is_down (`test_x1_link_loss`, `test_x4_link_loss`) were chosen among
